@@ -1,0 +1,147 @@
+#!/usr/bin/env python3
+"""Run the regression list in parallel and print one line per run.
+
+Each line of a list file is: suite top filelists test seed [plusargs...]
+where filelists is a comma-separated list of .f files (paths inside a .f
+are relative to the .f). A run passes only when the simulator exits 0 and
+the log holds "TEST <test> ... PASSED" and no FAILED line.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+
+def parse_list(path):
+    runs = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split()
+            if len(words) < 5:
+                sys.exit(f"{path}:{number}: expected suite top filelists test seed")
+            suite, top, filelists, test, seed = words[:5]
+            runs.append(
+                dict(
+                    suite=suite,
+                    top=top,
+                    filelists=filelists.split(","),
+                    test=test,
+                    seed=int(seed),
+                    plusargs=words[5:],
+                    where=f"{path}:{number}",
+                )
+            )
+    return runs
+
+
+def run_one(run, args):
+    name = f"{run['suite']}.{run['test']}.{run['seed']}"
+    workdir = os.path.join(args.out, name)
+    os.makedirs(workdir, exist_ok=True)
+    files = " ".join(f"-F {os.path.abspath(f)}" for f in run["filelists"])
+    plusargs = " ".join([f"+TEST={run['test']}", f"+SEED={run['seed']}"] + run["plusargs"])
+    command = args.sim.format(
+        files=files,
+        top=run["top"],
+        seed=run["seed"],
+        plusargs=plusargs,
+        defines="",
+        workdir=workdir,
+    )
+    if run["suite"] in args.random_init_suites:
+        command += " " + args.random_init.format(seed=run["seed"])
+    log_path = os.path.join(workdir, "log.txt")
+    start = time.time()
+    with open(log_path, "w") as log:
+        log.write(command + "\n")
+        log.flush()
+        try:
+            result = subprocess.run(
+                shlex.split(command),
+                stdout=log,
+                stderr=subprocess.STDOUT,
+                timeout=args.timeout,
+                cwd=args.root,
+            )
+            code = result.returncode
+            reason = f"exit {code}" if code else ""
+        except subprocess.TimeoutExpired:
+            code = -1
+            reason = f"wall-clock limit of {args.timeout} s"
+    elapsed = time.time() - start
+    with open(log_path, errors="replace") as log:
+        text = log.read()
+    passed_line = re.search(rf"^TEST {re.escape(run['test'])}\b.*PASSED", text, re.M)
+    failed_line = re.search(r"^TEST .*FAILED", text, re.M)
+    measures = re.findall(r"^MEASURE .*$", text, re.M)
+    ok = code == 0 and passed_line is not None and failed_line is None
+    if not ok and not reason:
+        reason = "FAILED line" if failed_line else "no PASSED line"
+    return name, ok, reason, elapsed, log_path, measures
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", required=True, help="command template of one run")
+    parser.add_argument("--random-init", default="", help="extra options for a random start")
+    parser.add_argument("--random-init-suites", default="", help="comma-separated suites")
+    parser.add_argument("--list", action="append", required=True)
+    parser.add_argument("--known", default=None, help="known failures, one run name a line")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--only", default=None, help="regular expression on run names")
+    parser.add_argument("--out", default="build/test")
+    parser.add_argument("--root", default=".")
+    args = parser.parse_args()
+    args.random_init_suites = set(filter(None, args.random_init_suites.split(",")))
+
+    runs = []
+    for path in args.list:
+        runs += parse_list(path)
+    if args.only:
+        runs = [r for r in runs if re.search(args.only, f"{r['suite']}.{r['test']}.{r['seed']}")]
+    if not runs:
+        sys.exit("no runs selected")
+
+    known = set()
+    if args.known and os.path.exists(args.known):
+        with open(args.known) as handle:
+            for line in handle:
+                line = line.split("#", 1)[0].strip()
+                if line:
+                    known.add(line)
+
+    passed = failed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, run, args) for run in runs]
+        for future in concurrent.futures.as_completed(futures):
+            name, ok, reason, elapsed, log_path, measures = future.result()
+            for measure in measures:
+                print(f"  {name}: {measure}")
+            if ok:
+                passed += 1
+                note = "  (listed as a known failure, now passes)" if name in known else ""
+                print(f"PASS {name} {elapsed:.0f}s{note}")
+            elif name in known:
+                known_failed += 1
+                print(f"KNOWN-FAIL {name} {elapsed:.0f}s: {reason} ({log_path})")
+            else:
+                failed += 1
+                print(f"FAIL {name} {elapsed:.0f}s: {reason} ({log_path})")
+            sys.stdout.flush()
+
+    print(f"known failures, listed in the README: {known_failed}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
