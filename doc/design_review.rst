@@ -1,0 +1,192 @@
+==========================
+Chiclayo-DCC design review
+==========================
+
+The architecture was reviewed before design work by reading it against the requirements with
+concrete cases worked step by step: operations that meet on one line, full queues, errors and
+resets in mid-operation, and the budgets. Each fault below was fixed in the architecture before
+the RTL was written. The last column names the test or run that covers it, and "planned" marks
+one that does not exist yet.
+
+
+Findings
+========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A dirty victim enters the table in S2 of cycle t. A snoop to the same line reaches S2 in
+       t+1 and is answered from the table data RAM before the victim register has written it, so
+       the home receives the previous contents and then drops the real DirtyEvict as stale.
+     - high
+     - Each entry has a data-in flag. A snoop on a dirty entry without data is rejected and
+       retried from its queue entry, and snoop reads take priority on the table read port.
+     - Top-level test of a snoop in the cycle its line enters the table (planned). Pipeline model
+       (planned).
+   * - DR-2
+     - A secondary write to a P way is in S4 at t+2 while the fill of that line reads the row at
+       the same edge. The RAM returns the old row and the write is lost under M. A read two cycles
+       behind a write hit gets stale data the same way.
+     - high
+     - A RAM read of the word written in the same cycle is undefined, and the RAM model returns X.
+       The data array bypasses the row written by S4 and the row written one cycle earlier, and the
+       other arrays follow the same rule.
+     - Bank test with same-line operations 0, 1 and 2 cycles apart on the X-returning RAM model
+       (planned). Pipeline model (planned).
+   * - DR-3
+     - Forwarding the tag row to S1 straight from the decide logic of S2 puts the searches and the
+       16-way compare in one path of about 3.3 ns against a 3.0 ns clock.
+     - high
+     - An S1 operation whose set equals that of S2 is held one cycle and takes the row from the
+       write register.
+     - Synthesis timing report (planned). Bank test with back-to-back same-set operations
+       (planned).
+   * - DR-4
+     - A fill answering five reads in bank 0 reaches S4 while hits from banks 1 to 3 reach S4 in
+       the next cycles. Eight responses meet a bus of one per cycle with no queue, and a dropped
+       response leaves its read slot empty, which hangs the ID.
+     - high
+     - Each bank has a response queue after S4, with a place reserved in S0 for each operation
+       that will respond. The final form of the reservation is given under DR-18.
+     - Top-level test with four secondary reads on one tracker while the other banks hit, under R
+       backpressure (planned).
+   * - DR-5
+     - WbAck for entry k is applied in cycle c. A miss to its line searches the table in the same
+       cycle, still sees k, and waits on it forever.
+     - high
+     - An entry or tracker that retires in a cycle does not match in that cycle's S2. An assertion
+       checks that the entry a tracker waits on is valid and holds the same line.
+     - Directed test of a miss in the cycle of its line's WbAck (planned). Formal property at eight
+       entries (planned).
+   * - DR-6
+     - S2 must choose between a DirtyEvict, a CleanEvict, an HBM write and a silent drop, but the
+       tag row does not say whether the line came from HBM or from the home, and a wrong guess
+       loses the line.
+     - medium
+     - Each way carries a local bit, set at fill from the tracker's destination.
+     - Eviction test on lines of a local region and of the home (planned).
+   * - DR-7
+     - All trackers are busy and the replay queue of bank 0 is full. A snoop to a line whose
+       tracker has its GO but not its data must be rejected but has no place, so it is either
+       dropped, which hangs the home, or held in S2, which keeps the fill out.
+     - high
+     - A rejected snoop stays in its snoop queue entry and retries, and its SNP credit returns only
+       when it is answered. A new cluster operation enters S0 only while the replay queue has room
+       for every cluster operation in S0 to S2.
+     - Hot-set random test with the trackers exhausted and snoops on granted trackers (planned).
+   * - DR-8
+     - With all trackers busy, a read of region R is rejected into the replay queue. A flip of R
+       passes its drain step and walks the set, and the replayed read later fills the line from the
+       old owner after the flip has taken effect.
+     - high
+     - The drain step waits until the read slots and write bursts that were busy at the block have
+       their responses and the trackers of the region have retired.
+     - Flip test with reads to the region held in the replay queue (planned).
+   * - DR-9
+     - A flip of region R from the home to instance 0 flushes only instance 0. The host agent still
+       holds a line of R in M, and instance 0 then reads stale data from HBM.
+     - high
+     - RegionClaim and RegionRelease are sent on REQ and answered by RegionAck. On a claim the home
+       recalls all copies and writes dirty data to HBM. A change of ownership is a software
+       sequence over all instances.
+     - Flip test with the host agent holding a line of the region in M (planned). Protocol model
+       (planned).
+   * - DR-10
+     - One instance is reset in mid-traffic with five snoops outstanding. The home waits for their
+       responses forever, then receives eight more credits, and stale GO, data and WbAck messages
+       land on reused trackers. A flip started in the first cycle after reset walks tags that were
+       never initialized.
+     - high
+     - ``link_active_o`` stays low through reset and the init walk, and the home drops the
+       device's state when it falls (rule 9). The cluster master and the HBM port are reset with
+       the instance. A flip waits for the init walk.
+     - Reset test of one instance in mid-traffic with snoops outstanding, followed by an access
+       and a flip start in the first cycle after reset (planned).
+   * - DR-11
+     - A stream of single-beat write misses holds each of 32 write-burst entries for about 138
+       cycles, which limits it to 0.23 lines per cycle.
+     - high
+     - The port has 128 write-burst entries.
+     - Write-stream throughput measurement in the test suite (planned).
+   * - DR-12
+     - If the home frees REQ buffers only when it answers, 8 REQ credits carry 0.06 messages per
+       cycle against the 0.9 needed.
+     - medium
+     - The home frees REQ and EDAT buffers on receipt and advertises at least 16 REQ and 8 EDAT
+       credits (rule 7).
+     - Streaming-miss measurement with the home at those minimum credits (planned).
+   * - DR-13
+     - A fill offered to bank 0 loses S0 to a snoop and enters a cycle late, together with a fill
+       to bank 1. Both read the single-port fill buffer in the same cycle.
+     - medium
+     - A fill starts only in the cycle in which S0 of its bank takes it, the fill buffer is read
+       off that grant, and at most one fill is offered per cycle.
+     - Assertion ``OneFillBufferRead`` in ``chc_dcc``. Test with fills and snoops meeting in one
+       bank (planned).
+
+
+Later reading
+=============
+
+A second reading of the plan, with the interface decisions in hand, found the five cases below.
+Each is settled in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-14
+     - A flip blocks its region while a write burst to the region has issued only some of its
+       beats. The drain step waits for the burst, whose remaining beats are held by the block, so
+       the flip hangs.
+     - high
+     - Bursts accepted before the block issue all their beats. New bursts that touch the region
+       are held at AR and AW.
+     - Flip test with a multi-beat write burst to the region in progress when the flip starts
+       (planned).
+   * - DR-15
+     - The home refuses a RegionClaim, and the instance still records itself as the owner of the
+       region.
+     - high
+     - On a RegionAck error the owner table is left unchanged and the flip ends with its error
+       status.
+     - Flip test with a refused claim, reading back the owner table (planned). Protocol model
+       (planned).
+   * - DR-16
+     - After a reset an instance sees all regions as the home's and can take lines of a region
+       that another instance owns.
+     - high
+     - The home answers GO_ERR to any device's line request in a device-owned region, and a
+       refused claim or release changes nothing (rule 8). On reset the home takes back the
+       regions of the reset instance (rule 9).
+     - Reset test of one instance followed by accesses to a region owned by another instance
+       (planned). Protocol model (planned).
+   * - DR-17
+     - Answers to requests sent before a reset arrive after it and reach new trackers and table
+       entries that reuse the same indices.
+     - high
+     - When ``link_active_o`` falls the home discards every request, eviction and response
+       received from the device and not yet answered, with their credit returns, and returns its
+       full initial credits only when ``link_active_o`` rises again (rule 9).
+     - Reset test in mid-traffic with GO, data and WbAck in flight (planned). Protocol model
+       (planned).
+   * - DR-18
+     - A read joins a tracker after the tracker's fill has entered S0. The fill reserved places
+       only for the reads already in its list, so the late read has no response queue place.
+     - high
+     - A fill's whole list shares one response queue entry, and a read that joins a tracker
+       releases its own place in S2.
+     - Bank test with a read joining between the fill's S0 and S2 while the response queue is full
+       (planned). Pipeline model (planned).

@@ -1,0 +1,1000 @@
+======================
+Chiclayo-DCC interface
+======================
+
+Chiclayo-DCC is a write-back, write-allocate coherent device cache of 1 MiB with 64-byte lines,
+organized as four banks of 256 sets by 16 ways. One instance serves one compute cluster through an
+AXI4 slave. It keeps coherence with the host home agent over a credited message link and reaches
+the HBM regions that it owns through an AXI4 master without host messages. Software flips region
+ownership through APB4 registers.
+
+All ports are synchronous to ``clk_i`` (333 MHz). Types, widths and encodings are those of the
+``chc_pkg`` package. Packed structures are listed from the most significant field down, as they
+are declared.
+
+
+Parameters
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``Sets``
+     - 256
+     - Sets per bank, a power of two from 16 to 256. The layout run uses 16 (64 KiB per
+       instance).
+   * - ``RspCredits``
+     - 8
+     - Credits that the device returns to the home on RSP after the link comes up, 1 to 8.
+   * - ``FillCredits``
+     - 8
+     - Credits returned on FDAT, 1 to 8.
+   * - ``SnpCredits``
+     - 8
+     - Credits returned on SNP, 1 to 8. The snoop queue has this many entries.
+
+
+Addresses
+=========
+
+Addresses are 48-bit byte addresses, and a line address is bits [47:6]. The bank is bits [7:6]
+and the set is the next log2(``Sets``) bits (bits [15:8] at 256 sets). The tag is the rest of the
+line address. Byte *k* of a line is carried on bits [8k+7:8k] of each 512-bit data field.
+
+The HBM window is 2 GiB. An address lies in the window when its bits [47:31] equal
+``hbm_base_i``. Bits [30:21] give the region index, so the window holds 1,024 regions of 2 MiB.
+Each region is owned by the home or by one instance, and each instance keeps its
+view of that ownership in an owner table. Owner codes are ``3'b000`` for the home and ``{1'b1, n}`` for
+instance *n*. An address outside the window always belongs to the home.
+
+Seen from one instance, a line is one of the following:
+
+* local, when its region is owned by this instance. It is read from and written back to HBM
+  through the master, with no link traffic.
+* foreign, when its region is owned by another instance. Cluster accesses to it are refused.
+* a home line in all other cases. It is kept coherent through the link.
+
+
+Ports
+=====
+
+Clock, reset and straps
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 20 50
+
+   * - Port
+     - Dir
+     - Type
+     - Timing and use
+   * - ``clk_i``
+     - in
+     - 1
+     - Single clock of the instance.
+   * - ``rst_ni``
+     - in
+     - 1
+     - Active low. Asserted asynchronously, released synchronously to ``clk_i`` by a reset
+       synchronizer outside the block.
+   * - ``instance_id_i``
+     - in
+     - ``inst_id_t`` (2)
+     - Instance number. Static while ``rst_ni`` is high.
+   * - ``hbm_base_i``
+     - in
+     - ``window_base_t`` (17)
+     - Bits [47:31] of the HBM window base. Static while ``rst_ni`` is high.
+
+Cluster AXI4 slave
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 20 50
+
+   * - Port
+     - Dir
+     - Type
+     - Timing and use
+   * - ``s_aw_valid_i``, ``s_aw_i``
+     - in
+     - 1, ``axi_ax_t`` (75)
+     - Write address, AXI4 handshake.
+   * - ``s_aw_ready_o``
+     - out
+     - 1
+     - Low in reset and during the init walk.
+   * - ``s_w_valid_i``, ``s_w_i``
+     - in
+     - 1, ``axi_w_t`` (577)
+     - Write data.
+   * - ``s_w_ready_o``
+     - out
+     - 1
+     - Low in reset and during the init walk.
+   * - ``s_b_valid_o``, ``s_b_o``
+     - out
+     - 1, ``axi_b_t`` (8)
+     - Write response.
+   * - ``s_b_ready_i``
+     - in
+     - 1
+     -
+   * - ``s_ar_valid_i``, ``s_ar_i``
+     - in
+     - 1, ``axi_ax_t`` (75)
+     - Read address.
+   * - ``s_ar_ready_o``
+     - out
+     - 1
+     - Low in reset and during the init walk.
+   * - ``s_r_valid_o``, ``s_r_o``
+     - out
+     - 1, ``axi_r_t`` (521)
+     - Read data.
+   * - ``s_r_ready_i``
+     - in
+     - 1
+     -
+
+Host link signals
+-----------------
+
+Each channel has a valid, a packed message and a one-bit credit return in the opposite
+direction. The device drives ``req``, ``edat`` and ``srsp`` from output registers and registers
+``rsp``, ``fdat`` and ``snp`` before use.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 20 50
+
+   * - Port
+     - Dir
+     - Type
+     - Timing and use
+   * - ``req_valid_o``, ``req_msg_o``
+     - out
+     - 1, ``req_msg_t`` (51)
+     - Requests, evictions and region messages. One message per cycle with valid high.
+   * - ``req_credit_i``
+     - in
+     - 1
+     - One credit per cycle high.
+   * - ``edat_valid_o``, ``edat_msg_o``
+     - out
+     - 1, ``dat_msg_t`` (518)
+     - Eviction data.
+   * - ``edat_credit_i``
+     - in
+     - 1
+     -
+   * - ``srsp_valid_o``, ``srsp_msg_o``
+     - out
+     - 1, ``srsp_msg_t`` (523)
+     - Snoop responses.
+   * - ``srsp_credit_i``
+     - in
+     - 1
+     -
+   * - ``rsp_valid_i``, ``rsp_msg_i``
+     - in
+     - 1, ``rsp_msg_t`` (11)
+     - Responses from the home.
+   * - ``rsp_credit_o``
+     - out
+     - 1
+     - Low while ``link_active_o`` is low.
+   * - ``fdat_valid_i``, ``fdat_msg_i``
+     - in
+     - 1, ``dat_msg_t`` (518)
+     - Fill data.
+   * - ``fdat_credit_o``
+     - out
+     - 1
+     - Low while ``link_active_o`` is low.
+   * - ``snp_valid_i``, ``snp_msg_i``
+     - in
+     - 1, ``snp_msg_t`` (52)
+     - Snoops.
+   * - ``snp_credit_o``
+     - out
+     - 1
+     - Low while ``link_active_o`` is low.
+   * - ``link_active_o``
+     - out
+     - 1
+     - Registered. Rises one cycle after the init walk ends and falls asynchronously when
+       ``rst_ni`` is asserted.
+
+HBM AXI4 master
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 20 50
+
+   * - Port
+     - Dir
+     - Type
+     - Timing and use
+   * - ``m_aw_valid_o``, ``m_aw_o``
+     - out
+     - 1, ``axi_ax_t`` (75)
+     - Write address of a local eviction.
+   * - ``m_aw_ready_i``
+     - in
+     - 1
+     -
+   * - ``m_w_valid_o``, ``m_w_o``
+     - out
+     - 1, ``axi_w_t`` (577)
+     - Write data, one beat per write.
+   * - ``m_w_ready_i``
+     - in
+     - 1
+     -
+   * - ``m_b_valid_i``, ``m_b_i``
+     - in
+     - 1, ``axi_b_t`` (8)
+     - Write response.
+   * - ``m_b_ready_o``
+     - out
+     - 1
+     - Low in reset.
+   * - ``m_ar_valid_o``, ``m_ar_o``
+     - out
+     - 1, ``axi_ax_t`` (75)
+     - Read address of a local miss.
+   * - ``m_ar_ready_i``
+     - in
+     - 1
+     -
+   * - ``m_r_valid_i``, ``m_r_i``
+     - in
+     - 1, ``axi_r_t`` (521)
+     - Read data, one beat per read.
+   * - ``m_r_ready_o``
+     - out
+     - 1
+     - Low in reset, and can be low for a cycle in which fill data from the link is written.
+
+APB4 slave and interrupt
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 20 50
+
+   * - Port
+     - Dir
+     - Type
+     - Timing and use
+   * - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``
+     - in
+     - 1 each
+     - APB4 transfer control.
+   * - ``apb_paddr_i``
+     - in
+     - 12
+     - Byte address. Bits [1:0] are ignored.
+   * - ``apb_pwdata_i``, ``apb_pstrb_i``
+     - in
+     - 32, 4
+     - Write data and byte strobes. Bytes with a clear strobe are not written.
+   * - ``apb_pprot_i``
+     - in
+     - 3
+     - Ignored.
+   * - ``apb_prdata_o``
+     - out
+     - 32
+     - Read data, valid in the access phase.
+   * - ``apb_pready_o``
+     - out
+     - 1
+     - High in the access phase of each transfer (no wait states). Low in reset.
+   * - ``apb_pslverr_o``
+     - out
+     - 1
+     - High with ``apb_pready_o`` for the error cases given under Registers.
+   * - ``irq_o``
+     - out
+     - 1
+     - Level. High while any bit is set in both ``INT_STATUS`` and ``INT_ENABLE``. Low in reset.
+
+AXI4 structures
+---------------
+
+The slave and the master use the same structures. QoS, region and user signals are not carried.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Structure
+     - Fields, most significant first
+   * - ``axi_ax_t`` (75)
+     - ``id`` [74:69], ``addr`` [68:21], ``len`` [20:13], ``size`` [12:10], ``burst`` [9:8],
+       ``lock`` [7], ``cache`` [6:3], ``prot`` [2:0]
+   * - ``axi_w_t`` (577)
+     - ``data`` [576:65], ``strb`` [64:1], ``last`` [0]
+   * - ``axi_b_t`` (8)
+     - ``id`` [7:2], ``resp`` [1:0]
+   * - ``axi_r_t`` (521)
+     - ``id`` [520:515], ``data`` [514:3], ``resp`` [2:1], ``last`` [0]
+
+``burst`` is encoded as FIXED 0, INCR 1 and WRAP 2. ``resp`` is encoded as OKAY 0, EXOKAY 1,
+SLVERR 2 and DECERR 3.
+
+
+Cluster port
+============
+
+Bursts and beats
+----------------
+
+The data bus is as wide as a line, so the port turns each beat into one line operation. It
+accepts INCR, WRAP and FIXED bursts of 1 to 256 beats with any size from 1 to 64 bytes, and it
+computes the address of each beat by the AXI4 rules. A read beat returns the whole line that contains its
+address, on all byte lanes. A write beat writes the bytes whose strobe is set. The port does not
+mask strobes by size or address, so a strobe set outside the lanes of a narrow beat still writes
+its byte. A write beat with no strobe set completes without a cache access.
+
+The port checks the AXI4 rules below. It answers each beat of a burst that breaks one of them
+with SLVERR and makes no cache access.
+
+* The burst type is not 3.
+* The size is not 7 (128 bytes, wider than the bus).
+* A WRAP burst has 2, 4, 8 or 16 beats and an address aligned to its size.
+
+Other illegal bursts, such as a FIXED burst of more than 16 beats or an INCR burst that crosses a
+4 KiB boundary, are not checked and are carried out beat by beat.
+
+An exclusive access (``lock`` set) is performed as a normal access and answered OKAY. EXOKAY is
+never returned, so the port appears to a master as a slave without an exclusive monitor.
+``cache`` and ``prot`` are ignored.
+
+The owner table is looked up for each beat. A beat to a foreign line completes with SLVERR and
+no cache access, also when it is a write beat with no strobe set. The beats of one burst can therefore get different responses when the burst
+crosses a region boundary.
+
+Responses
+---------
+
+A beat is answered OKAY unless one of the cases below applies. The read data of a beat
+answered SLVERR is zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - SLVERR case
+     - Beats answered SLVERR
+   * - Illegal burst
+     - All beats of the burst.
+   * - Line of a region owned by another instance
+     - That beat.
+   * - The home answers GO_ERR to the line's request
+     - All read and write beats waiting on that line's miss.
+   * - The HBM read of a local miss returns SLVERR or DECERR
+     - All read and write beats waiting on that line's miss.
+
+The home answers GO_ERR when it holds the line's region as owned by a device, for example when
+this instance's owner table is older than the home's view. A write burst gets SLVERR on B when
+any of its beats got SLVERR, and OKAY otherwise. The port does not return DECERR.
+
+A write beat that reaches the cache completes only once its line is held in E or M with the
+beat's bytes merged. When B
+is sent, the whole burst is therefore visible to all agents, and a read that any agent starts
+afterwards returns those bytes or newer ones.
+
+Ordering
+--------
+
+The 6-bit ID gives 64 IDs. R beats of one ID are returned in the order in which their ARs were
+accepted, and within a burst in beat order, with ``last`` set on the final beat. Across IDs the
+port picks the oldest waiting beat of each ID in round-robin order, so R beats of different IDs
+can interleave. B responses of one ID are returned in the order in which their AWs were
+accepted, and their order across IDs is free.
+
+Ready behaviour
+---------------
+
+AR and AW are accepted at up to one per cycle each and W at up to one beat per cycle.
+``s_w_ready_o`` can stay low until the AW of the burst that the beat belongs to has been
+accepted. The ready signals also fall while internal resources are busy (128 read beats or 128
+write bursts outstanding) and while a flip holds a burst at its channel. A burst held at the head
+of a channel also holds the bursts behind it. The master must accept R and B in
+finite time, although a held R or B does not stop the block from answering snoops.
+
+In reset and until the init walk ends, ``s_aw_ready_o``, ``s_w_ready_o`` and ``s_ar_ready_o``
+are low and no R or B is sent.
+
+
+Host link
+=========
+
+Channels
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Channel
+     - Direction
+     - Messages
+   * - REQ
+     - device to home
+     - RdShared, RdOwn, CleanEvict, DirtyEvict, RegionClaim, RegionRelease
+   * - EDAT
+     - device to home
+     - Data of a DirtyEvict
+   * - SRSP
+     - device to home
+     - RspI, RspS, RspV, with or without data
+   * - RSP
+     - home to device
+     - GO, GO_ERR, WbAck, RegionAck
+   * - FDAT
+     - home to device
+     - Fill data for a GO
+   * - SNP
+     - home to device
+     - SnpInv, SnpData, SnpProbe
+
+A valid high for one cycle carries one message, and a credit input or output high for one cycle
+returns one credit. A sender sends only while it holds a credit and spends one per message. The
+meaning of each message and the rules that the home follows are given in the protocol
+specification.
+
+Message formats
+---------------
+
+.. list-table:: REQ, ``req_msg_t`` (51 bits)
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Field
+     - Bits
+     - Contents
+   * - ``op``
+     - [50:48]
+     - ``req_op_e``: RdShared 0, RdOwn 1, CleanEvict 2, DirtyEvict 3, RegionClaim 4,
+       RegionRelease 5. Codes 6 and 7 are not sent.
+   * - ``addr``
+     - [47:6]
+     - Line address. A region message carries the region index in ``addr`` [9:0] (message bits
+       [15:6]) with the other bits zero.
+   * - ``tag``
+     - [5:0]
+     - Tracker index for RdShared and RdOwn, table entry index for an eviction, zero for a region
+       message.
+
+.. list-table:: EDAT and FDAT, ``dat_msg_t`` (518 bits)
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Field
+     - Bits
+     - Contents
+   * - ``tag``
+     - [517:512]
+     - Table entry index on EDAT (equal to the tag of its DirtyEvict), tracker index on FDAT.
+   * - ``data``
+     - [511:0]
+     - The line.
+
+.. list-table:: RSP, ``rsp_msg_t`` (11 bits)
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Field
+     - Bits
+     - Contents
+   * - ``op``
+     - [10:8]
+     - ``rsp_op_e``: GO 0, GO_ERR 1, WbAck 2, RegionAck 3. Codes 4 to 7 are reserved.
+   * - ``grant``
+     - [7]
+     - ``grant_e`` on GO: GrantS 0, GrantE 1. Ignored on other messages.
+   * - ``err``
+     - [6]
+     - On RegionAck, 1 when the claim or release was refused. Ignored on other messages.
+   * - ``tag``
+     - [5:0]
+     - Tracker index for GO and GO_ERR, table entry index for WbAck. Ignored on RegionAck.
+
+.. list-table:: SNP, ``snp_msg_t`` (52 bits)
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Field
+     - Bits
+     - Contents
+   * - ``op``
+     - [51:50]
+     - ``snp_op_e``: SnpInv 0, SnpData 1, SnpProbe 2. Code 3 is reserved.
+   * - ``addr``
+     - [49:8]
+     - Line address.
+   * - ``tag``
+     - [7:0]
+     - Home snoop tag, returned in the response.
+
+.. list-table:: SRSP, ``srsp_msg_t`` (523 bits)
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Field
+     - Bits
+     - Contents
+   * - ``op``
+     - [522:521]
+     - ``srsp_op_e``: RspI 0, RspS 1, RspV 2. Code 3 is not sent.
+   * - ``has_data``
+     - [520]
+     - 1 when ``data`` carries the line.
+   * - ``tag``
+     - [519:512]
+     - Home snoop tag of the snoop being answered.
+   * - ``data``
+     - [511:0]
+     - The line, valid when ``has_data`` is set.
+
+Sending and receiving
+---------------------
+
+A DirtyEvict is sent on REQ and its data on EDAT in the same cycle, so it needs a credit on both
+channels. A CleanEvict carries no data. Snoop responses never wait for REQ or EDAT credits.
+
+An RSP is applied to its tracker or table entry in the cycle after it arrives at the port, and
+fill data is written to the fill buffer in the cycle after it arrives. When an RSP and a SNP
+arrive in the same cycle, the RSP is applied first. Each GO is followed by one FDAT beat with the
+same tag, which can arrive before or after the GO. GO_ERR has no data beat.
+
+A message that no state expects is dropped and recorded as a protocol error in ``ERR_STATUS``.
+Its credit is still returned. The unexpected messages are:
+
+* GO or GO_ERR for a free tracker, for a tracker that has not issued its request, or a second GO
+  for one request,
+* FDAT for a free tracker, or a second data beat for one request,
+* WbAck for a free table entry,
+* RegionAck while no region message is outstanding,
+* a reserved RSP opcode, or SNP opcode 3 (which gets no SRSP).
+
+Credits
+-------
+
+Credit counters on both sides start at zero after reset. The device counters hold up to 63
+credits, so the home must advertise no more than that on any channel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Channel
+     - Initial credits
+     - Returned by the receiver
+   * - REQ
+     - at least 16, from the home
+     - When the home takes the message into its own tracking.
+   * - EDAT
+     - at least 8, from the home
+     - When the home takes the data into its own tracking.
+   * - SRSP
+     - at least 8, from the home
+     - When the home has taken the response.
+   * - RSP
+     - ``RspCredits``, from the device
+     - In the cycle after the RSP is applied, also for an RSP dropped as unexpected.
+   * - FDAT
+     - ``FillCredits``, from the device
+     - After the beat is written to the fill buffer or dropped as unexpected.
+   * - SNP
+     - ``SnpCredits``, from the device
+     - Only when the snoop has been answered on SRSP, or dropped as unexpected.
+
+``link_active_o`` is low in reset and during the init walk, and rises one cycle after the walk
+ends. Once it is high, the device returns its initial credits as one pulse per cycle on each of
+``rsp_credit_o``, ``fdat_credit_o`` and ``snp_credit_o``. The home returns its own initial
+credits once it sees ``link_active_o`` high. While ``link_active_o`` is low the device sends
+nothing, returns no credits and drops all messages that arrive.
+
+
+HBM master
+==========
+
+The master serves local lines only. It reads a line for a tracker and writes a line for a table
+entry, one 64-byte beat per transfer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Channel
+     - Contents
+   * - AR
+     - ``id`` is the tracker index, ``addr`` is the line address with bits [5:0] zero, ``len`` 0,
+       ``size`` 6, ``burst`` INCR, ``lock``, ``cache`` and ``prot`` zero.
+   * - R
+     - One beat with ``last`` set. OKAY data fills the line. SLVERR or DECERR answers the requests
+       waiting on the line with SLVERR and records an HBM read error.
+   * - AW
+     - ``id`` is the table entry index, other fields as on AR.
+   * - W
+     - The line, ``strb`` all ones, ``last`` set. A W beat is presented in the cycle of its AW
+       or later.
+   * - B
+     - OKAY retires the table entry. SLVERR or DECERR also retires it, so the line's data is lost,
+       and records an HBM write error.
+
+At most one read and one write are outstanding per ID, so the controller can return responses in
+any order. A read of a line is issued only after the B of any earlier write of that line, so the
+controller needs no ordering between IDs. A read issued after the B of a write must return the
+data of that write.
+
+
+Registers
+=========
+
+The registers and the flip sequencer are part of the ownership unit. The register file is an
+APB4 slave with a 12-bit byte address and 32-bit words. Software sees the same map in the
+register header.
+
+A transfer to an offset not listed below completes with PSLVERR. Its read data is zero and a
+write has no effect. A write to a read-only register is ignored and completes without error.
+Reserved bits read zero.
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 10 18 38
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x0044_4343
+     - Block identity, ASCII "DCC".
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x0001_0000
+     - Major [31:16], minor [15:0].
+   * - 0x008
+     - ``CONFIG``
+     - RO
+     - straps
+     - Instance and sets.
+   * - 0x00C
+     - ``WINDOW``
+     - RO
+     - strap
+     - HBM window base.
+   * - 0x010
+     - ``FLIP_CTRL``
+     - RW
+     - 0
+     - Flip region, new owner and start.
+   * - 0x014
+     - ``FLIP_STATUS``
+     - RO
+     - 0
+     - Flip busy, phase and result.
+   * - 0x018
+     - ``FLIP_COUNT``
+     - RO
+     - 0
+     - Lines removed by the last flip.
+   * - 0x01C
+     - ``INT_STATUS``
+     - W1C
+     - 0
+     - Interrupt causes.
+   * - 0x020
+     - ``INT_ENABLE``
+     - RW
+     - 0
+     - Interrupt enables.
+   * - 0x024
+     - ``ERR_STATUS``
+     - W1C
+     - 0
+     - Sticky errors and the kind of the first.
+   * - 0x028
+     - ``ERR_ADDR_LO``
+     - RO
+     - 0
+     - Address of the first error, bits [31:0].
+   * - 0x02C
+     - ``ERR_ADDR_HI``
+     - RO
+     - 0
+     - Address of the first error, bits [47:32] in [15:0].
+   * - 0x400 to 0x5FC
+     - ``OWNER0`` to ``OWNER127``
+     - RO
+     - 0
+     - Owner table.
+
+Fields
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 16 10 48
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Meaning
+   * - ``CONFIG``
+     - [1:0]
+     - ``INSTANCE``
+     - RO
+     - ``instance_id_i``.
+   * - ``CONFIG``
+     - [24:16]
+     - ``SETS``
+     - RO
+     - ``Sets`` (256 or 16 in the shipped builds).
+   * - ``WINDOW``
+     - [16:0]
+     - ``BASE``
+     - RO
+     - ``hbm_base_i``. The window starts at ``BASE`` times 2 GiB.
+   * - ``FLIP_CTRL``
+     - [9:0]
+     - ``REGION``
+     - RW
+     - Region to flip.
+   * - ``FLIP_CTRL``
+     - [18:16]
+     - ``OWNER``
+     - RW
+     - New owner code (0 for the home, 4 to 7 for instances 0 to 3).
+   * - ``FLIP_CTRL``
+     - [31]
+     - ``START``
+     - WO
+     - Writing 1 starts a flip with the ``REGION`` and ``OWNER`` of the same write. Reads 0.
+   * - ``FLIP_STATUS``
+     - [0]
+     - ``BUSY``
+     - RO
+     - A flip is running.
+   * - ``FLIP_STATUS``
+     - [1]
+     - ``DONE``
+     - RO
+     - The last flip finished and the new owner was written.
+   * - ``FLIP_STATUS``
+     - [2]
+     - ``ERROR``
+     - RO
+     - The last flip was refused by RegionAck and the owner was left unchanged.
+   * - ``FLIP_STATUS``
+     - [6:4]
+     - ``PHASE``
+     - RO
+     - 0 idle, 1 waiting for the init walk, 2 draining, 3 walking the sets, 4 waiting for table
+       entries to retire, 5 waiting for RegionAck.
+   * - ``FLIP_COUNT``
+     - [15:0]
+     - ``WRITTEN``
+     - RO
+     - Dirty lines of the region written back by the walk.
+   * - ``FLIP_COUNT``
+     - [31:16]
+     - ``INVALIDATED``
+     - RO
+     - Clean lines of the region invalidated by the walk.
+   * - ``INT_STATUS``, ``INT_ENABLE``
+     - [0]
+     - ``FLIP_DONE``
+     - W1C, RW
+     - Set when a flip ends with ``DONE``.
+   * - ``INT_STATUS``, ``INT_ENABLE``
+     - [1]
+     - ``FLIP_ERROR``
+     - W1C, RW
+     - Set when a flip ends with ``ERROR``.
+   * - ``INT_STATUS``, ``INT_ENABLE``
+     - [2]
+     - ``ERROR``
+     - W1C, RW
+     - Set whenever an error is recorded in ``ERR_STATUS``.
+   * - ``ERR_STATUS``
+     - [0]
+     - ``PROTOCOL``
+     - W1C
+     - An unexpected link message was dropped.
+   * - ``ERR_STATUS``
+     - [1]
+     - ``HBM_READ``
+     - W1C
+     - An HBM read returned SLVERR or DECERR.
+   * - ``ERR_STATUS``
+     - [2]
+     - ``HBM_WRITE``
+     - W1C
+     - An HBM write returned SLVERR or DECERR.
+   * - ``ERR_STATUS``
+     - [3]
+     - ``REGION_ACK``
+     - W1C
+     - A RegionAck refused a claim or release.
+   * - ``ERR_STATUS``
+     - [10:8]
+     - ``FIRST``
+     - RO
+     - Kind of the first error: 0 none, 1 protocol, 2 HBM read, 3 HBM write, 4 RegionAck.
+   * - ``OWNERn``
+     - [4k+2:4k]
+     - owner
+     - RO
+     - Owner code of region 8n+k, for k from 0 to 7. Bit 4k+3 reads zero.
+
+The first error is the one recorded while ``ERR_STATUS`` [3:0] is zero. It sets ``FIRST`` and
+loads ``ERR_ADDR``, and both hold until software has cleared all of ``ERR_STATUS`` [3:0].
+``ERR_ADDR`` holds the line address of an HBM read or write error and the base address of the
+region of a refused RegionAck. A protocol error loads zero, because an unexpected message carries
+no address that the block can trust. When errors of several kinds are recorded in the first cycle,
+``FIRST`` takes the lowest code among them and ``ERR_ADDR`` the address of that error. When the
+hardware sets a W1C bit in the cycle in which software clears it, the bit stays set.
+
+Ownership flip
+--------------
+
+While ``BUSY`` is set, a write to ``FLIP_CTRL`` is refused with PSLVERR and changes nothing. A
+write with ``START`` set and an ``OWNER`` of 1, 2 or 3 is refused the same way. Any other write
+with ``START`` set clears ``DONE``, ``ERROR`` and ``FLIP_COUNT``, sets
+``BUSY`` and runs the flip in the steps below. ``PHASE`` shows the step.
+
+1. A flip started during the init walk waits for the walk to end (phase 1).
+2. The port stops accepting ARs and AWs whose burst touches the region. It then waits until the
+   read beats and write bursts that were outstanding when the block began have their responses, and
+   the trackers of the region have retired (phase 2).
+3. All sets of all banks are walked, and each line of the region is evicted. A dirty line is
+   written back (DirtyEvict for a home line, HBM write for a local line) and a clean line is
+   invalidated (CleanEvict for a home line, dropped for a local line) (phase 3).
+4. The sequencer waits until the table entries of the region have retired (phase 4).
+5. If the region leaves this instance (the old owner is this instance and the new one is not),
+   RegionRelease is sent. If it comes to this instance, RegionClaim is sent. The sequencer then
+   waits for RegionAck (phase 5). No message is sent otherwise.
+6. On success the new owner is written to the owner table and ``DONE`` and ``FLIP_DONE`` are set.
+   On a refusal the owner table is left unchanged and ``ERROR``, ``FLIP_ERROR`` and
+   ``ERR_STATUS.REGION_ACK`` are set. ``BUSY`` clears and the port accepts the held bursts.
+
+A change of ownership is a system sequence run by software. The region is first flipped in each
+instance that is not the new owner, so that their copies are written back, and then in the new
+owner, whose claim makes the home recall the copies held by the host. A flip whose old and new
+owner are both other than this instance sends no message and only writes the owner table, which
+is how software brings the view of an instance up to date after that instance was reset.
+
+
+Throughput and latency
+======================
+
+The targets below are measured at the top level with R and B always accepted and the home
+advertising its minimum credits (16 on REQ, 8 on EDAT and 8 on SRSP).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Measurement
+     - Target
+   * - Read hits on random addresses
+     - 0.9 lines per cycle
+   * - Streaming read misses, every victim dirty, 120-cycle home round trip
+     - 0.45 lines per cycle
+   * - Streaming write misses under the same conditions
+     - 0.45 lines per cycle
+   * - Snoop that meets no conflict, from ``snp_valid_i`` to ``srsp_valid_o``
+     - at most 12 cycles
+
+
+Requests that meet
+==================
+
+The table gives the outcome wherever two requests can meet on one line or resource. Where it says
+the order is free, either order is correct and a checker must accept both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Two reads of one line from different IDs
+     - Each returns the line as it is held when the read is performed. The order of their R
+       beats is free.
+   * - Two writes to one line from one ID, in different bursts
+     - Applied in the order in which their AWs were accepted. Beats of one burst that fall on one
+       line (FIXED or WRAP) are applied in beat order.
+   * - Two writes to one line from different IDs
+     - The order is free, and all agents see the same order.
+   * - A read and a write to one line, from one ID or from different IDs
+     - The order is free, unless B of the write was sent before the AR of the read was accepted.
+       The read then returns the write's bytes or newer ones.
+   * - A write that joins a miss already in flight for its line
+     - The write's bytes take precedence over the fill data. All reads answered by the same fill
+       return the merged line, including reads that joined before the write.
+   * - A miss to a line whose eviction is not yet acknowledged
+     - The line's request is sent only after its WbAck or HBM write response. The read then
+       returns the evicted data or newer.
+   * - A miss in the cycle in which its line's WbAck is applied
+     - The entry no longer matches, and the request is sent without waiting.
+   * - A snoop to a line with a miss in flight
+     - Before the GO the snoop is answered RspI. After the GO and before the fill it is retried,
+       then answered from the state left by the fill. If the line also has a table entry, the
+       entry decides as in the next row.
+   * - A snoop to a line being evicted
+     - It is answered as if it came entirely before or entirely after the eviction. After the
+       eviction, a dirty entry whose data is still in transit is retried, and a dirty entry not yet
+       snooped is answered with its data (RspI for SnpInv and SnpData, which also makes the later DirtyEvict
+       stale, and RspV for SnpProbe). A clean or already snooped entry is answered RspI.
+   * - A snoop to a region owned by an instance
+     - Answered RspI without a lookup.
+   * - A flip and cluster traffic to its region
+     - Bursts accepted before the block issue all their beats under the old owner. Later ARs and AWs
+       that touch the region wait at their channel until the flip ends and then see the new owner.
+       Snoops are answered normally during the flip.
+   * - A flip and traffic to other regions
+     - Not affected, except behind a burst held at the head of its channel.
+   * - A flip start while a flip is running
+     - Refused with PSLVERR. The running flip goes on.
+   * - A flip started during the init walk
+     - Accepted. It waits in phase 1 and runs once the walk ends.
+   * - An owner table read during a flip
+     - Returns the old owner until step 6.
+   * - Fill data from the link and from HBM in one cycle
+     - The link beat is written first and ``m_r_ready_o`` is held low.
+   * - A reset of the instance during traffic
+     - Given under Reset below.
+   * - An access in the first cycle after reset
+     - An AR, AW or W beat waits at its channel until the init walk ends, and the access then
+       finds all lines invalid. An APB transfer is accepted. A link message is dropped because
+       ``link_active_o`` is still low.
+
+
+Reset
+=====
+
+The instance has one clock and one reset, so a reset always covers the whole instance. Other
+instances and the home keep running.
+
+While ``rst_ni`` is low no port accepts a transfer. ``s_aw_ready_o``, ``s_w_ready_o``,
+``s_ar_ready_o``, ``m_b_ready_o``, ``m_r_ready_o`` and ``apb_pready_o`` are low, all valid
+and credit outputs are low, and ``irq_o`` is low. ``link_active_o`` falls as soon as
+``rst_ni`` is asserted.
+
+All transfers in flight in the instance are lost. AXI4 has no abort, so the cluster master and the
+HBM controller port must be reset with the instance. The home applies rule 9 of the protocol
+specification when ``link_active_o`` falls. It answers its own pending snoops to the instance as RspI and takes back
+the instance's regions, so dirty lines held by the instance are lost.
+
+When ``rst_ni`` rises, each bank walks its sets, one per cycle, and writes all ways invalid. The
+walk ends within ``Sets`` + 16 cycles of the release. The slave ready signals can then rise,
+``link_active_o`` rises one cycle after the walk ends, and the credits are exchanged as given
+under Credits.
+
+All registers return to their reset values, and the owner table shows all regions as owned by
+the home. For a region owned by another instance, accesses from the cluster then reach the home and
+are answered GO_ERR, so they complete with SLVERR until software flips the region to its owner in
+this instance.

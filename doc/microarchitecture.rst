@@ -1,0 +1,398 @@
+===============================
+Chiclayo-DCC microarchitecture
+===============================
+
+All units of an instance run on ``clk_i`` and are reset by ``rst_ni``. The tag pipeline of each
+bank is the one place where operations on a line are ordered. Each state change of a line and
+each search of the trackers and the ordering table happens in its decide stage (S2), and a
+younger operation always sees the result of an older one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 58
+
+   * - Unit
+     - Module
+     - Contents
+   * - Cluster port
+     - ``chc_port``
+     - AXI4 slave, burst split into line operations, owner lookup, dispatch to the banks, read
+       return buffer, per-ID response order
+   * - Tag pipeline
+     - ``chc_bank`` (4)
+     - Input queue, arbiter, tag RAM, tree pseudo-LRU, hazard logic, decide stage, replay queue,
+       response queue
+   * - Data array
+     - ``chc_data_array`` (4)
+     - ``Sets`` x 16 lines of 512 bits per bank, read-merge-write datapath
+   * - Miss trackers
+     - ``chc_mshr``
+     - 64 trackers, fill buffer, secondary lists, request issue, fill offers
+   * - Ordering table
+     - ``chc_wbt``
+     - 64 entries with line address, kind and flags, table data RAM, victim registers, eviction
+       issue, retirement
+   * - Snoop engine
+     - ``chc_snoop``
+     - Snoop queue, dispatch to the banks, response assembly
+   * - Host link
+     - ``chc_link``
+     - Register stages, credit counters, REQ arbitration, RSP routing
+   * - Ownership unit
+     - ``chc_own``
+     - Owner table, flip sequencer, HBM master, APB registers
+
+The RAM wrapper ``chc_ram_1r1w``, a FIFO, a round-robin arbiter and the assertion macros are
+shared primitives.
+
+
+Cluster port
+============
+
+The port accepts AR and AW at up to one per cycle each and splits each burst into line
+operations, one per beat. Write beats carry their data and strobes. A write beat with no strobe
+set, a beat of an illegal burst and a beat to a foreign line are completed in the port without a
+bank access. The port issues at most one operation per cycle to the input queue of the addressed
+bank (four entries), and reads and writes alternate when both wait.
+
+A read beat takes one of 128 slots of the read return buffer when it is issued, and a write burst
+takes one of 128 write-burst entries when its AW is accepted. Responses from the banks arrive on
+one response bus at one per cycle and always find their slot or entry, so the bus does not wait on
+R or B. R sends the oldest beat of each ID once its data is in, choosing among IDs in round-robin
+order. B is sent for the oldest burst of an ID once all its beats have completed.
+
+While a flip blocks a region, the port holds at its channel any AR or AW whose burst touches the
+region and reports drained once the read slots and write bursts that were busy when the block
+began have completed.
+
+
+Tag pipeline
+============
+
+Each bank accepts one operation per cycle. Operations are cluster reads and writes, fills,
+snoops, flush steps, init steps and replays.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - S0
+     - Arbitration, tag RAM read address, pseudo-LRU read, response queue place reserved
+   * - S1
+     - Tag row returns, bypass from the tag write registers, same-set hold, 16-way compare
+   * - S2
+     - Decide: tracker and table searches, rule tables, victim choice, tag row write, LRU update,
+       tracker and table updates, data RAM read address
+   * - S3
+     - Data row returns, bypass of the rows written by S4 in this and the previous cycle, fill
+       buffer read address
+   * - S4
+     - Merge, data RAM write, fill buffer data, response queue write, victim data, snoop and flush
+       results
+
+Arbitration
+-----------
+
+S0 takes, in order of priority, a snoop, a fill, a replay, a flush or init step, and a new
+cluster operation from the input queue. When a snoop and a fill both wait they alternate, so
+neither starves. A new cluster operation enters only while the replay queue has room for all
+cluster operations in S0 to S2, and only if no operation to its line is in the replay queue.
+
+Decisions for cluster operations
+--------------------------------
+
+* When a tracker for the line exists, the operation is appended to its secondary list. A write
+  also merges its bytes into the P way and sets them in the tracker's byte mask. A write that
+  joins a RdShared tracker before it has issued turns it into RdOwn.
+* On a hit on M or E, a read returns the line and a write merges and sets M.
+* On a hit on S, a read returns the line. A write allocates a tracker with RdOwn, moves the way
+  to P and merges.
+* On a miss, a tracker is allocated and a victim way is chosen (an invalid way first, else the
+  pseudo-LRU choice among ways not in P). The victim moves to P with the new tag, and a write
+  merges into it. A valid victim takes a table entry in the same cycle, unless it is a clean
+  local line, which is dropped.
+* A miss on a line that has a table entry is handled as a miss, and the tracker waits for that
+  entry to retire before it issues.
+
+The kind of a table entry follows from the victim. A dirty home line is a DirtyEvict with data, a
+clean home line a CleanEvict, and a dirty local line an HBM write.
+
+Bypasses and the same-set interlock
+-----------------------------------
+
+A RAM read of the word being written in the same cycle returns undefined data, so each array
+is bypassed from registers that hold its recent writes. S1 replaces the tag row read from the RAM
+with the row from the write registers when the same set was written in either of the previous
+two cycles. An operation in S1 whose set equals the set in S2 is held for one cycle and then
+takes the row from the write register. Forwarding straight from the decide logic would put the
+searches, the rule tables and the 16-way compare in one path that does not close at 333 MHz.
+The data array bypasses the row that S4 writes in the same cycle and the row written one cycle
+earlier.
+
+Replay
+------
+
+A cluster operation that cannot finish in S2 is rejected into the bank's replay queue without
+changing any state. The reasons are: no spare tracker or table entry, a full secondary list
+(four secondaries), all 16 ways of the set in P, or a busy victim register. The bank counts its
+own evictions in S3 and S4 together with the register's busy flag, so it does not send a victim to
+an occupied register.
+Any younger cluster operation to the same line is rejected too, so a cluster operation never
+passes an older one to its line. The entry gate in S0 guarantees that a rejected operation
+always has a place.
+
+A snoop that cannot finish is rejected back to the snoop engine and keeps its queue entry. The
+reasons are a tracker that has its GO but not its fill, and a dirty table entry whose data has
+not yet been written.
+
+Response queue
+--------------
+
+Each bank has a response queue after S4. A place is reserved in S0 for each operation that will
+respond, which is a read, a write or a fill, so S4 does not wait. A rejected operation releases its
+place when it is rejected. An operation that allocates a tracker or joins its list releases its
+place in S2, because the fill will answer it. A fill takes one place, and its entry holds its
+whole list (up to five requests) and the merged line. The entry is unrolled onto the response bus
+at one request per cycle. A read that joins a tracker after the tracker's fill entered S0 is
+therefore answered from the fill's entry without a place of its own.
+
+
+Allocation
+==========
+
+Trackers and table entries are allocated from central free pools. Each bank holds one spare of
+each, taken in S2 and replaced for the next cycle while the pool has a free entry, so a bank can
+allocate in consecutive cycles and S2 does not wait on an allocator. A bank without a spare rejects
+the operation into the replay queue.
+
+
+Miss trackers and fills
+=======================
+
+A tracker holds the line address, the reserved way, the request type, the destination (home or
+HBM), the byte mask, the table entry it waits on, the primary request and up to four secondaries
+in arrival order, and its GO, grant, data and error flags. A tracker issues RdShared for a read
+and RdOwn for a write on REQ, or an HBM read for a local line. A tracker that waits on a table
+entry issues only after that entry retires.
+
+The fill buffer has one 512-bit word per tracker, reserved at allocation, so the link and the HBM
+master can always sink fill data. FDAT beats take priority for its write port, and HBM read data
+is held off in a cycle in which FDAT writes.
+
+A tracker offers a fill once it has its GO and data, a GO_ERR, or its HBM read response. At most
+one offer is made per cycle across the banks, and an offer that is not taken can move to another
+bank in the next cycle. A fill starts only in the cycle in which S0 of its bank takes the offer.
+In S2 the fill searches the trackers by its line (a tracker still matches in the S2 of its own
+fill and stops matching after it) and takes the list, mask, grant and error flag. It writes the
+tag as E or S from the grant (an HBM fill counts as GrantE), as M when the mask is not zero, or
+as I on an error. On GrantS with a nonzero mask the way stays P, the tracker clears its GO and
+data flags and issues RdOwn again, and no request is answered. Otherwise the tracker retires. In
+S3 the bank sends the fill buffer read address, and the data arrives in S4 through the single
+read port. Bytes whose mask bit is set keep the P way's data and the other bytes take the fill
+data. Each read of the list gets the merged line and each write its completion, or all requests
+get SLVERR on an error.
+
+
+Ordering table
+==============
+
+An entry holds the victim's line address, its kind and the flags data-in, issued and snooped. It
+is allocated in S2 of the evicting operation. The victim data leaves S4 into the victim register
+of its bank, and the four victim registers write the table data RAM in round-robin order, one per
+cycle, so a victim reaches the table within four cycles.
+
+An entry issues once its data is in (a CleanEvict needs none) and the link or the HBM master
+grants it. A DirtyEvict needs a REQ and an EDAT credit in the same cycle. The data RAM has one
+read port, and snoop reads take priority over eviction issue. An entry retires on WbAck or on the
+HBM write response. The table drives a mask of the entries retiring in each cycle. A retiring
+entry does not match in that cycle's S2, and trackers waiting on it are released in that cycle.
+The same holds for a retiring tracker.
+
+Each bank searches the trackers and the table with the full line address in its own S2, so both
+units have four search ports. A full table stalls only operations that evict. Hits, fills and
+snoops go on.
+
+
+Snoop engine
+============
+
+The snoop queue has ``SnpCredits`` entries. A snoop for a region owned by an instance is answered
+RspI from the queue without a bank access. Other snoops are offered to their banks. The engine
+offers at most one snoop per cycle and keeps at most one snoop in flight per bank. The bank
+returns its result in S4: a reject, which leaves the entry in the queue for a later retry, or a
+response with its data from the data array or a table index. For a table index the engine reads
+the table data RAM, whose data arrives in the next cycle, and then sends the SRSP. The SNP credit
+returns when the SRSP is sent. Snoop responses have a data path and channel of their
+own and do not wait on REQ or EDAT.
+
+The path from ``snp_valid_i`` to ``srsp_valid_o`` for a snoop without conflict is budgeted at 10
+cycles: input register, queue and owner lookup, offer, S0 to S4, response assembly and output
+register.
+
+
+Host link
+=========
+
+The link registers all channels on both sides. REQ, EDAT and SRSP leave from output registers,
+and RSP, FDAT and SNP enter through input registers. Each outgoing channel has a credit counter.
+REQ is arbitrated round-robin between the trackers, the table and the flip sequencer. An RSP is
+routed by its opcode to the trackers (GO, GO_ERR), the table (WbAck) or the flip sequencer
+(RegionAck) and applied in the cycle after it arrives. A snoop needs more cycles than that to
+reach S2, so it always sees the GOs that arrived before it. Until ``link_active_o`` rises the
+link drops incoming messages and returns no credits.
+
+
+Ownership unit
+==============
+
+The owner table holds 1,024 owners of 3 bits in flops, reset to the home. It answers one lookup
+per cycle for the port and one for the snoop engine, and it is read through the APB registers.
+
+The HBM master turns tracker reads and table writes into single-beat AXI4 transfers. The read ID
+is the tracker index and the write ID is the table entry index, so responses need no reordering.
+
+The flip sequencer runs the steps given in the interface specification. It blocks the region at
+the port, waits for the port's drained signal and for the trackers of the region to retire, then
+sends one flush step per set to each bank. A flush step evicts, in S2, the first valid way of
+its set that is not in P and whose line is in the region, through the table or by dropping it,
+and reports in S4 whether it evicted, whether the line was dirty, and whether more ways of the
+set are still in the region. The sequencer repeats the step for a set until none remain. It then
+waits until no table entry of the region is busy, exchanges the region message and writes the
+owner.
+
+
+RAMs
+====
+
+Each array goes through ``chc_ram_1r1w``, which has separate read and write ports, a registered
+read address with data in the next cycle, no write mask and no reset. An array of at most 4,096
+bits is built from flops. A larger one is tiled from the platform's 1R1W register-file macros,
+chosen by depth: ``fakeregfile_32x46`` up to 32 words, ``fakeregfile_64x64`` up to 64 words, and
+``fakeregfile_128x64`` above that. The wrapper ties the macro's bit mask to all ones and both of
+its clocks to ``clk_i``. A tag row holds 16 ways of tag, 3-bit state and local bit, which is 36
+bits per way at 256 sets and 40 bits at 16 sets, because the tag widens as ``Sets`` shrinks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 22 10 22 10
+
+   * - Array
+     - Count
+     - Sets = 256
+     - Macros
+     - Sets = 16
+     - Macros
+   * - Tag rows
+     - 4
+     - 256 x 576, 2 x 9 of 128x64
+     - 72
+     - 16 x 640, 1 x 14 of 32x46
+     - 56
+   * - Data
+     - 4
+     - 4,096 x 512, 32 x 8 of 128x64
+     - 1,024
+     - 256 x 512, 2 x 8 of 128x64
+     - 64
+   * - Fill buffer
+     - 1
+     - 64 x 512, 1 x 8 of 64x64
+     - 8
+     - 64 x 512, 1 x 8 of 64x64
+     - 8
+   * - Table data
+     - 1
+     - 64 x 512, 1 x 8 of 64x64
+     - 8
+     - 64 x 512, 1 x 8 of 64x64
+     - 8
+   * - Read return buffer
+     - 1
+     - 128 x 512, 1 x 8 of 128x64
+     - 8
+     - 128 x 512, 1 x 8 of 128x64
+     - 8
+   * - Total
+     -
+     -
+     - 1,120
+     -
+     - 144
+
+The pseudo-LRU state (15 bits per set, 3,840 bits per bank at 256 sets) and the owner table
+(3,072 bits) stay in flops. Queue depths inside the port and the banks are set by those units,
+and a queue above 4,096 bits follows the same rule.
+
+
+Budgets
+=======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Figure
+     - How the design meets it
+   * - Read hits
+     - One issue per cycle, four banks at one lookup each, one response per cycle, R at one beat
+       per cycle.
+   * - Streaming misses with dirty victims
+     - A tracker lives about 132 cycles against a 120-cycle round trip, so 64 trackers give 0.48
+       lines per cycle. A table entry lives about 128 cycles. REQ carries 0.9 messages per cycle,
+       and the read return buffer covers the 63 reads in flight.
+   * - Write streams
+     - 128 write-burst entries against about 62 bursts in flight (0.45 lines per cycle for 138
+       cycles).
+   * - REQ credit loop
+     - The home frees a credit on receipt, so 16 credits over a loop of about 6 cycles carry 0.9
+       messages per cycle.
+
+
+Reset and the init walk
+=======================
+
+All control registers are reset asynchronously by ``rst_ni``. RAM contents are not reset. The
+tag rows are cleared by the init walk, and the other arrays are written before they are read.
+
+After reset each bank issues one init step per cycle through the flush and init slot of its
+arbiter, from set 0 to ``Sets`` - 1. An init step writes all ways of its set invalid and clears
+the set's pseudo-LRU bits. A bank raises its init done flag when its last step has written, and
+the instance's init done is the AND of the four flags. Until then the port keeps its ready
+signals low, the link keeps ``link_active_o`` low, and a flip waits. ``link_active_o`` is
+registered from init done and rises one cycle later.
+
+
+Observation point
+=================
+
+Each bank drives ``tag_obs[b]`` (``tag_obs_t``) inside ``chc_dcc`` for the testbench's checkers.
+It pulses in S2 for each tag way written there with a new line, state or local bit. A write that
+leaves all three unchanged can pulse as well, so a checker must accept a repeated value. The init
+walk is not reported, and a checker treats all ways of an instance as I from the assertion of
+``rst_ni``. When a way is given a new line, the line it held before has left the way in the same
+cycle, into the table or dropped.
+
+.. list-table:: ``tag_obs_t`` (51 bits)
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Field
+     - Bits
+     - Contents
+   * - ``valid``
+     - [50]
+     - A way was written in this cycle.
+   * - ``line``
+     - [49:8]
+     - Line address now held by the way.
+   * - ``way``
+     - [7:4]
+     - Way index.
+   * - ``state``
+     - [3:1]
+     - ``line_state_e``: StI 0, StS 1, StE 2, StM 3, StP 4.
+   * - ``local_line``
+     - [0]
+     - Local bit of the way.

@@ -1,0 +1,342 @@
+=====================
+Chiclayo-DCC protocol
+=====================
+
+Chiclayo-DCC keeps coherence with the host through a home-snoop protocol. The host's home agent
+owns the directory of all lines outside the device-owned regions. A device asks the home for a
+line, the home snoops the other holders and grants the line, and the device later posts its
+eviction, which the home acknowledges. Four device instances and one host agent share the home.
+The host agent caches lines like a device and reaches memory through the home. Message formats,
+encodings and credits are given in the interface specification.
+
+
+Messages
+========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Message
+     - Channel
+     - Use
+   * - RdShared
+     - REQ
+     - Read miss. Answered by GO with GrantE when no other agent holds the line, and by GO with
+       GrantS otherwise, after the other holders are downgraded by SnpData. An M holder's data
+       is then written to memory.
+   * - RdOwn
+     - REQ
+     - Write miss, or write to an S line. Answered by GO with GrantE after all other holders are
+       invalidated by SnpInv. A RdOwn from a device that the directory holds as sharer is legal.
+   * - DirtyEvict
+     - REQ, EDAT
+     - Eviction of an M line, sent with its data in the same cycle. Answered by WbAck.
+   * - CleanEvict
+     - REQ
+     - Eviction of an E or S line. Answered by WbAck.
+   * - RegionClaim, RegionRelease
+     - REQ
+     - Change of region ownership by a flip. Answered by RegionAck.
+   * - GO
+     - RSP
+     - Grant of a line in S or E, followed by one FDAT beat that can arrive before or after it.
+   * - GO_ERR
+     - RSP
+     - Refusal of a line request. It has no data beat.
+   * - WbAck
+     - RSP
+     - Acknowledgment of an eviction. The table entry retires.
+   * - RegionAck
+     - RSP
+     - Answer to a region message, with ``err`` set on a refusal.
+   * - SnpInv
+     - SNP
+     - Invalidate. A dirty holder returns its data.
+   * - SnpData
+     - SNP
+     - Downgrade to S. A dirty holder returns its data.
+   * - SnpProbe
+     - SNP
+     - Non-invalidating read used by the host agent. The holder keeps its state and returns its
+       data if the line is dirty.
+   * - RspI, RspS, RspV
+     - SRSP
+     - The line is now invalid, shared, or unchanged (RspV answers SnpProbe).
+
+
+Device line states
+==================
+
+Each way of a device holds one of five states and a local bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - State
+     - Meaning
+   * - I
+     - Invalid.
+   * - S
+     - Clean, other agents can hold copies.
+   * - E
+     - Clean, no other agent holds a copy.
+   * - M
+     - Dirty, no other agent holds a copy.
+   * - P
+     - Reserved for a fill. The way holds the new tag, and write bytes that arrive before the
+       fill are merged into it.
+
+The local bit is set at fill from the destination of the tracker. It says that the line belongs
+to a region owned by this instance, so it was read from HBM and its eviction goes to HBM. A local
+line is not snooped and takes only E or M.
+
+
+Transitions
+===========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 38 12 38
+
+   * - From
+     - Event
+     - To
+     - Message sent
+   * - I
+     - read or write miss
+     - P
+     - RdShared for a read, RdOwn for a write, or an HBM read for a local line
+   * - S
+     - write hit
+     - P
+     - RdOwn, and the write is merged into the way
+   * - E
+     - write hit
+     - M
+     - none
+   * - S, E, M
+     - read hit, or write hit on M
+     - unchanged
+     - none
+   * - P
+     - fill with GrantE or HBM data, no bytes merged
+     - E
+     - none
+   * - P
+     - fill with GrantE or HBM data, bytes merged
+     - M
+     - none
+   * - P
+     - fill with GrantS, no bytes merged
+     - S
+     - none
+   * - P
+     - fill with GrantS, bytes merged
+     - P
+     - RdOwn again, so a merged write is never published under S
+   * - P
+     - GO_ERR or HBM read error
+     - I
+     - none, and the waiting requests complete with SLVERR
+   * - M, home line
+     - chosen as victim, or flushed by a flip
+     - I
+     - DirtyEvict with data
+   * - E or S, home line
+     - chosen as victim, or flushed
+     - I
+     - CleanEvict
+   * - M, local line
+     - chosen as victim, or flushed
+     - I
+     - HBM write
+   * - E, local line
+     - chosen as victim, or flushed
+     - I
+     - none, the line is dropped
+   * - M
+     - SnpInv, SnpData, SnpProbe
+     - I, S, M
+     - RspI, RspS or RspV, each with data
+   * - E
+     - SnpInv, SnpData, SnpProbe
+     - I, S, E
+     - RspI, RspS or RspV, without data
+   * - S
+     - SnpInv, SnpData, SnpProbe
+     - I, S, S
+     - RspI, RspS or RspV, without data
+   * - I
+     - any snoop
+     - I
+     - RspI
+
+A victim way becomes P for the new line in the same step in which the old line leaves it. Each
+eviction passes through the ordering table, where it stays until WbAck or the HBM write response.
+A write to an E line makes it M without a message.
+
+
+Home rules
+==========
+
+The home obeys the rules below, and the behavioral home of the testbench implements them.
+
+1. The home handles one transaction per line at a time.
+2. The home never sends a snoop for a line to a device ahead of a GO for that line that it has
+   already sent to the same device. The link keeps RSP and SNP in send order, and the device
+   applies an RSP before a SNP that arrives in the same cycle.
+3. Data for a GO is sent without waiting on anything else.
+4. SRSP and EDAT are accepted within a bounded time. The home holds a response buffer for each
+   snoop that it sends.
+5. A DirtyEvict or CleanEvict from a device that the directory does not hold as owner (or, for a
+   CleanEvict, as sharer) is stale. It is acknowledged and its data is dropped.
+6. Snoop data from a device that the directory holds as owner is written to memory.
+7. REQ and EDAT buffers are freed when the home takes the message into its own tracking, not when
+   it answers. The home can track all messages that a device can have outstanding (64 requests
+   and 64 evictions), and it advertises at least 16 REQ, 8 EDAT and 8 SRSP credits.
+8. On RegionClaim the home recalls all copies of the region's lines from the other agents, writes
+   dirty data to HBM, records the region as owned by the claiming device and answers RegionAck.
+   On RegionRelease from the owning device it records the region as its own and answers
+   RegionAck. A claim of a region owned by another device, or a release by a device that does not
+   own the region, is answered RegionAck with ``err`` set and changes nothing. The home answers
+   GO_ERR to a RdShared or RdOwn from any device for a line of a device-owned region, and it
+   refuses such accesses from its own agents.
+9. When the ``link_active_o`` of a device falls, the home drops all messages in flight to that
+   device. It discards each request, eviction and response received from the device and not yet
+   answered, together with their pending credit returns. It answers its own pending snoops to the
+   device as RspI, removes the device from the directory, takes back all regions that the device
+   owned and sets its credit counters toward the device to zero. It returns its full initial
+   credits once ``link_active_o`` rises again. Dirty data that the device held is lost.
+
+
+Snoop conflicts
+===============
+
+A snoop for a region owned by an instance is answered RspI without a lookup. Any other snoop
+enters its bank and is resolved in the decide stage by the first row of the table below that
+matches. A rejected snoop stays in its snoop queue entry and is retried, and its SNP credit is
+returned only when it is answered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 10 46
+
+   * - Table entry
+     - Tracker
+     - Way
+     - Response and action
+   * - dirty, data not yet in
+     - any
+     - any
+     - reject and retry
+   * - dirty, not snooped
+     - any
+     - any
+     - SnpInv and SnpData get RspI with data and mark the entry snooped. SnpProbe gets RspV with
+       data.
+   * - clean, or snooped
+     - any
+     - any
+     - RspI
+   * - none
+     - GO received, fill not done
+     - P
+     - reject, retry after the fill
+   * - none
+     - no GO yet
+     - P
+     - RspI
+   * - none
+     - none
+     - M
+     - SnpInv gets RspI with data and the way goes to I. SnpData gets RspS with data and the way
+       goes to S. SnpProbe gets RspV with data.
+   * - none
+     - none
+     - E or S
+     - SnpInv gets RspI and the way goes to I. SnpData gets RspS and the way goes to S. SnpProbe
+       gets RspV.
+   * - none
+     - none
+     - I
+     - RspI
+
+A snooped entry still sends its DirtyEvict, and the home drops it as stale under rule 5. The
+decide stage is atomic for a line, so a snoop in the cycle in which its line moves into the table
+sees either the way before the eviction or the entry after it, and in the second case it is
+retried until the victim data has reached the table.
+
+
+Why no cycle of waits can form
+==============================
+
+Messages from the home are always sunk, because an RSP is applied in one cycle, fill data has
+buffer space reserved when its tracker was allocated, and snoops are bounded by the SNP credits
+and wait in their own queue entries rather than in a bank. A snoop needs a bank slot, which has
+the top priority, and an SRSP credit, which the home returns without condition under rule 4. A
+rejected snoop waits on a fill whose GO has arrived or on victim data that a victim register
+writes into the table within four cycles. That fill needs its data beat, which the home sends
+without condition under rule 3, a bank slot, which fills share with snoops by alternation, and
+one response queue place, which drains into read slots and write-burst entries reserved at issue
+and so does not wait on the cluster master. Trackers retire on fills, and table entries retire on
+WbAck or on the HBM write response, which the home and the HBM controller give without waiting on
+the device. Cluster operations wait on trackers and table entries but hold nothing that those
+need, because a rejected operation waits in the replay queue, outside the stages that fills and
+snoops use. REQ credits, which the home frees on receipt under rule 7, are never needed to answer
+a snoop or to finish a fill. Each wait therefore ends at the home or the HBM controller, neither
+of which waits on the device.
+
+
+Reset of one instance
+=====================
+
+A reset of one instance discards everything that the instance holds, and ``link_active_o`` falls
+with it. The home then applies rule 9, so no message from before the reset reaches a tracker or
+table entry of the instance after it, and the instance holds no region. Other instances go on
+with the lines and regions they hold. While ``link_active_o`` is low the instance drops all
+messages that arrive. Once its init walk ends and ``link_active_o`` rises, both sides start from
+zero credits and exchange their full initial credits. The owner table of the reset instance
+starts with all regions owned by the home, and under rule 8 the home refuses its requests for
+lines of a region that another instance owns. The ports during and after the reset are described
+in the interface specification.
+
+
+Model checking
+==============
+
+Two Murphi models check the protocol and are run by ``make model``, outside CI. Each checks
+ownership, data, order and deadlock, at the smallest size at which requests collide. Each
+counterexample that a model finds becomes a test in the test list.
+
+The protocol model holds two instances and the home. A message that a state does not expect is an
+error. It leaves out the bank pipeline (a device handles each message in one atomic step), the
+cluster and HBM AXI ports, and the other two instances.
+
+The pipeline model holds one bank pipeline, cycle by cycle, with two trackers and two table
+entries, and only the stalls and bypasses that the microarchitecture states. It leaves out the
+link and the home, whose messages arrive as events in any order that the rules allow, the other
+three banks and the cluster port.
+
+The models have not yet been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 19 19 19 19
+
+   * - Model
+     - States
+     - Rules fired
+     - Time
+     - Result
+   * - protocol model
+     - not yet run
+     - not yet run
+     - not yet run
+     - not yet run
+   * - pipeline model
+     - not yet run
+     - not yet run
+     - not yet run
+     - not yet run
