@@ -246,7 +246,7 @@ HBM AXI4 master
    * - ``m_b_ready_o``
      - out
      - 1
-     - Low in reset.
+     - Low in reset and in the first cycle after it, high otherwise.
    * - ``m_ar_valid_o``, ``m_ar_o``
      - out
      - 1, ``axi_ax_t`` (75)
@@ -262,7 +262,8 @@ HBM AXI4 master
    * - ``m_r_ready_o``
      - out
      - 1
-     - Low in reset, and can be low for a cycle in which fill data from the link is written.
+     - Low in reset and in the first cycle after it. Also low while the master holds two read
+       beats that FDAT beats keep from the fill buffer.
 
 APB4 slave and interrupt
 ------------------------
@@ -306,7 +307,8 @@ APB4 slave and interrupt
    * - ``irq_o``
      - out
      - 1
-     - Level. High while any bit is set in both ``INT_STATUS`` and ``INT_ENABLE``. Low in reset.
+     - Registered level. High while ``IRQ_STATUS`` and ``IRQ_ENABLE`` have a bit set in common.
+       Low in reset.
 
 AXI4 structures
 ---------------
@@ -572,8 +574,9 @@ Its credit is still returned. The unexpected messages are:
 Credits
 -------
 
-Credit counters on both sides start at zero after reset. The device counters hold up to 63
-credits, so the home must advertise no more than that on any channel.
+Credit counters on both sides start at zero after reset. The device counts the credits that it
+holds on REQ, EDAT and SRSP in 6-bit counters, so the home must never let the device hold more
+than 63 credits on a channel.
 
 .. list-table::
    :header-rows: 1
@@ -593,19 +596,24 @@ credits, so the home must advertise no more than that on any channel.
      - When the home has taken the response.
    * - RSP
      - ``RspCredits``, from the device
-     - In the cycle after the RSP is applied, also for an RSP dropped as unexpected.
+     - At the earliest in the cycle after the RSP is applied, also for an RSP dropped as
+       unexpected.
    * - FDAT
      - ``FillCredits``, from the device
-     - After the beat is written to the fill buffer or dropped as unexpected.
+     - At the earliest in the cycle after the beat is written to the fill buffer or dropped as
+       unexpected.
    * - SNP
      - ``SnpCredits``, from the device
-     - Only when the snoop has been answered on SRSP, or dropped as unexpected.
+     - Only once the snoop has been answered, at the earliest with its ``srsp_valid_o``. A
+       snoop with the reserved opcode returns its credit without an answer.
 
 ``link_active_o`` is low in reset and during the init walk, and rises one cycle after the walk
-ends. Once it is high, the device returns its initial credits as one pulse per cycle on each of
-``rsp_credit_o``, ``fdat_credit_o`` and ``snp_credit_o``. The home returns its own initial
-credits once it sees ``link_active_o`` high. While ``link_active_o`` is low the device sends
-nothing, returns no credits and drops all messages that arrive.
+ends. In the next cycle the device starts to return its initial credits, one pulse per cycle on
+each of ``rsp_credit_o``, ``fdat_credit_o`` and ``snp_credit_o``. Credits owed for later
+messages queue behind the initial ones on the same output and leave at one pulse per cycle. The
+home returns its own initial credits once it sees ``link_active_o`` high. While
+``link_active_o`` is low the device sends nothing, returns no credits, and drops all messages
+and credit pulses that arrive.
 
 
 HBM master
@@ -621,19 +629,23 @@ entry, one 64-byte beat per transfer.
    * - Channel
      - Contents
    * - AR
-     - ``id`` is the tracker index, ``addr`` is the line address with bits [5:0] zero, ``len`` 0,
-       ``size`` 6, ``burst`` INCR, ``lock``, ``cache`` and ``prot`` zero.
+     - ``id`` is the tracker index and ``addr`` the line address with bits [5:0] zero. ``len``
+       is 0, ``size`` 6, ``burst`` INCR, ``lock`` 0, ``cache`` 0b0011 (normal, non-cacheable,
+       bufferable) and ``prot`` 0.
    * - R
-     - One beat with ``last`` set. OKAY data fills the line. SLVERR or DECERR answers the requests
-       waiting on the line with SLVERR and records an HBM read error.
+     - One beat with ``last`` set. OKAY or EXOKAY data fills the line. SLVERR or DECERR answers
+       the requests waiting on the line with SLVERR and records an HBM read error.
    * - AW
-     - ``id`` is the table entry index, other fields as on AR.
+     - ``id`` is the table entry index, and the other fields are as on AR.
    * - W
-     - The line, ``strb`` all ones, ``last`` set. A W beat is presented in the cycle of its AW
-       or later.
+     - The line, with ``strb`` all ones and ``last`` set.
    * - B
-     - OKAY retires the table entry. SLVERR or DECERR also retires it, so the line's data is lost,
-       and records an HBM write error.
+     - Always accepted. OKAY or EXOKAY retires the table entry. SLVERR or DECERR also retires
+       it, so the line's data is lost, and records an HBM write error.
+
+AW and W of a write are offered in the same cycle and handshake independently. W beats follow
+the order of their AWs, and while AW is held up to two W beats can be accepted ahead of their
+addresses.
 
 At most one read and one write are outstanding per ID, so the controller can return responses in
 any order. A read of a line is issued only after the B of any earlier write of that line, so the
@@ -646,11 +658,23 @@ Registers
 
 The registers and the flip sequencer are part of the ownership unit. The register file is an
 APB4 slave with a 12-bit byte address and 32-bit words. Software sees the same map in the
-register header.
+register header ``sw/chc_dcc_regs.h``.
 
-A transfer to an offset not listed below completes with PSLVERR. Its read data is zero and a
-write has no effect. A write to a read-only register is ignored and completes without error.
-Reserved bits read zero.
+Every transfer completes in its access phase without wait states. The address is decoded and the
+read data is taken in the setup phase, so a read returns the register as it was in that cycle. A
+write takes effect at the end of the access phase, and a byte whose ``apb_pstrb_i`` bit is clear
+is not written.
+
+A transfer completes with PSLVERR in the cases below. Its read data is zero, and a refused write
+changes no register.
+
+* The offset is not in the register map.
+* A write to ``FLIP_CTRL`` sets ``START`` while ``BUSY`` is set in the setup phase.
+* A write to ``FLIP_CTRL`` sets ``START`` while the ``OWNER`` that the field would hold after the
+  write is 1, 2 or 3.
+
+A write to a read-only register or field is ignored and completes without error. Reserved bits
+read zero.
 
 Register map
 ------------
@@ -667,13 +691,13 @@ Register map
    * - 0x000
      - ``ID``
      - RO
-     - 0x0044_4343
-     - Block identity, ASCII "DCC".
+     - 0x4348_4344
+     - Block identity, ASCII "CHCD" from the most significant byte down.
    * - 0x004
      - ``VERSION``
      - RO
      - 0x0001_0000
-     - Major [31:16], minor [15:0].
+     - Version 1.0.
    * - 0x008
      - ``CONFIG``
      - RO
@@ -693,38 +717,43 @@ Register map
      - ``FLIP_STATUS``
      - RO
      - 0
-     - Flip busy, phase and result.
+     - Flip busy, step and result.
    * - 0x018
      - ``FLIP_COUNT``
      - RO
      - 0
      - Lines removed by the last flip.
-   * - 0x01C
-     - ``INT_STATUS``
+   * - 0x020
+     - ``IRQ_STATUS``
      - W1C
      - 0
      - Interrupt causes.
-   * - 0x020
-     - ``INT_ENABLE``
+   * - 0x024
+     - ``IRQ_ENABLE``
      - RW
      - 0
      - Interrupt enables.
-   * - 0x024
+   * - 0x030
      - ``ERR_STATUS``
      - W1C
      - 0
-     - Sticky errors and the kind of the first.
-   * - 0x028
+     - Sticky errors.
+   * - 0x034
+     - ``ERR_FIRST``
+     - RO
+     - 0
+     - Cause of the first error.
+   * - 0x038
      - ``ERR_ADDR_LO``
      - RO
      - 0
      - Address of the first error, bits [31:0].
-   * - 0x02C
+   * - 0x03C
      - ``ERR_ADDR_HI``
      - RO
      - 0
-     - Address of the first error, bits [47:32] in [15:0].
-   * - 0x400 to 0x5FC
+     - Address of the first error, bits [47:32].
+   * - 0x200 to 0x3FC
      - ``OWNER0`` to ``OWNER127``
      - RO
      - 0
@@ -742,6 +771,16 @@ Fields
      - Field
      - Access
      - Meaning
+   * - ``VERSION``
+     - [31:16]
+     - ``MAJOR``
+     - RO
+     - Major version, 1.
+   * - ``VERSION``
+     - [15:0]
+     - ``MINOR``
+     - RO
+     - Minor version, 0.
    * - ``CONFIG``
      - [1:0]
      - ``INSTANCE``
@@ -771,7 +810,8 @@ Fields
      - [31]
      - ``START``
      - WO
-     - Writing 1 starts a flip with the ``REGION`` and ``OWNER`` of the same write. Reads 0.
+     - Writing 1 with byte 3 enabled starts a flip with the ``REGION`` and ``OWNER`` that the
+       register holds after the write. Reads 0.
    * - ``FLIP_STATUS``
      - [0]
      - ``BUSY``
@@ -789,13 +829,14 @@ Fields
      - The last flip was refused by RegionAck and the owner was left unchanged.
    * - ``FLIP_STATUS``
      - [6:4]
-     - ``PHASE``
+     - ``STEP``
      - RO
-     - 0 idle, 1 waiting for the init walk, 2 draining, 3 walking the sets, 4 waiting for table
-       entries to retire, 5 waiting for RegionAck.
+     - Step of the running flip: 0 idle, 1 waiting for the init walk, 2 draining, 3 walking the
+       sets, 4 waiting for table entries to retire, 5 sending the region message or waiting for
+       RegionAck.
    * - ``FLIP_COUNT``
      - [15:0]
-     - ``WRITTEN``
+     - ``WRITTEN_BACK``
      - RO
      - Dirty lines of the region written back by the walk.
    * - ``FLIP_COUNT``
@@ -803,26 +844,22 @@ Fields
      - ``INVALIDATED``
      - RO
      - Clean lines of the region invalidated by the walk.
-   * - ``INT_STATUS``, ``INT_ENABLE``
+   * - ``IRQ_STATUS``, ``IRQ_ENABLE``
      - [0]
      - ``FLIP_DONE``
      - W1C, RW
-     - Set when a flip ends with ``DONE``.
-   * - ``INT_STATUS``, ``INT_ENABLE``
+     - Set when a flip ends, whether it succeeded or was refused.
+   * - ``IRQ_STATUS``, ``IRQ_ENABLE``
      - [1]
-     - ``FLIP_ERROR``
-     - W1C, RW
-     - Set when a flip ends with ``ERROR``.
-   * - ``INT_STATUS``, ``INT_ENABLE``
-     - [2]
      - ``ERROR``
      - W1C, RW
-     - Set whenever an error is recorded in ``ERR_STATUS``.
+     - Set by every error that ``ERR_STATUS`` records, also when its bit there is already set.
    * - ``ERR_STATUS``
      - [0]
      - ``PROTOCOL``
      - W1C
-     - An unexpected link message was dropped.
+     - An unexpected or reserved link message was dropped. Set together with one or more of
+       bits [12:8].
    * - ``ERR_STATUS``
      - [1]
      - ``HBM_READ``
@@ -839,52 +876,100 @@ Fields
      - W1C
      - A RegionAck refused a claim or release.
    * - ``ERR_STATUS``
-     - [10:8]
-     - ``FIRST``
+     - [8]
+     - ``RESERVED_OP``
+     - W1C
+     - An RSP with opcode 4 to 7 or a SNP with opcode 3 arrived.
+   * - ``ERR_STATUS``
+     - [9]
+     - ``UNEXP_RACK``
+     - W1C
+     - A RegionAck arrived while no region message was outstanding.
+   * - ``ERR_STATUS``
+     - [10]
+     - ``UNEXP_WBACK``
+     - W1C
+     - An unexpected WbAck arrived.
+   * - ``ERR_STATUS``
+     - [11]
+     - ``UNEXP_DATA``
+     - W1C
+     - An unexpected FDAT beat arrived.
+   * - ``ERR_STATUS``
+     - [12]
+     - ``UNEXP_GO``
+     - W1C
+     - An unexpected GO or GO_ERR arrived.
+   * - ``ERR_FIRST``
+     - [2:0]
+     - ``CAUSE``
      - RO
-     - Kind of the first error: 0 none, 1 protocol, 2 HBM read, 3 HBM write, 4 RegionAck.
+     - Cause of the first error: 0 none, 1 protocol, 2 HBM read, 3 HBM write, 4 RegionAck.
+   * - ``ERR_ADDR_LO``
+     - [31:0]
+     - ``ADDR``
+     - RO
+     - Bits [31:0] of the address of the first error.
+   * - ``ERR_ADDR_HI``
+     - [15:0]
+     - ``ADDR``
+     - RO
+     - Bits [47:32] of the address of the first error.
    * - ``OWNERn``
-     - [4k+2:4k]
-     - owner
+     - [4j+2:4j]
+     - ``OWNER``
      - RO
-     - Owner code of region 8n+k, for k from 0 to 7. Bit 4k+3 reads zero.
+     - Owner code of region 8n+j, for j from 0 to 7. Bit 4j+3 reads zero.
 
-The first error is the one recorded while ``ERR_STATUS`` [3:0] is zero. It sets ``FIRST`` and
-loads ``ERR_ADDR``, and both hold until software has cleared all of ``ERR_STATUS`` [3:0].
-``ERR_ADDR`` holds the line address of an HBM read or write error and the base address of the
-region of a refused RegionAck. A protocol error loads zero, because an unexpected message carries
-no address that the block can trust. When errors of several kinds are recorded in the first cycle,
-``FIRST`` takes the lowest code among them and ``ERR_ADDR`` the address of that error. When the
-hardware sets a W1C bit in the cycle in which software clears it, the bit stays set.
+Errors and interrupts
+---------------------
+
+An error is first when ``ERR_STATUS`` [3:0] is zero in the cycle in which the error is recorded.
+Its cause is loaded into ``ERR_FIRST`` and its address into ``ERR_ADDR_LO`` and ``ERR_ADDR_HI``,
+and they hold until a later error is first. Clearing bits [12:8] alone therefore does not let a
+new error be captured. The address is the line address of an HBM read or write error and the base
+address of the region of a refused RegionAck. A protocol error loads zero, because an unexpected
+message carries no address that the block can trust. When several errors are recorded in one
+cycle, the lowest cause code among them is loaded, with the address of that error.
+
+When the hardware sets a W1C bit in the cycle in which software clears it, the bit stays set. An
+error recorded in the access phase of the write that clears ``ERR_STATUS`` [3:0] therefore stays
+in ``ERR_STATUS`` but is not captured, because the bits were not yet zero in that cycle.
+
+``irq_o`` is registered. It changes in the same cycle as ``IRQ_STATUS`` and one cycle after a
+write to ``IRQ_ENABLE`` takes effect.
 
 Ownership flip
 --------------
 
-While ``BUSY`` is set, a write to ``FLIP_CTRL`` is refused with PSLVERR and changes nothing. A
-write with ``START`` set and an ``OWNER`` of 1, 2 or 3 is refused the same way. Any other write
-with ``START`` set clears ``DONE``, ``ERROR`` and ``FLIP_COUNT``, sets
-``BUSY`` and runs the flip in the steps below. ``PHASE`` shows the step.
+A write with ``START`` set that is not refused clears ``DONE``, ``ERROR`` and ``FLIP_COUNT``,
+sets ``BUSY`` and runs the flip in the steps below, which ``STEP`` shows. A write to
+``FLIP_CTRL`` without ``START`` only changes ``REGION`` and ``OWNER``, and a running flip keeps
+the values with which it started.
 
-1. A flip started during the init walk waits for the walk to end (phase 1).
+1. A flip started during the init walk waits for the walk to end (step 1).
 2. The port stops accepting ARs and AWs whose burst touches the region. It then waits until the
    read beats and write bursts that were outstanding when the block began have their responses, and
-   the trackers of the region have retired (phase 2).
+   the trackers of the region have retired (step 2).
 3. All sets of all banks are walked, and each line of the region is evicted. A dirty line is
    written back (DirtyEvict for a home line, HBM write for a local line) and a clean line is
-   invalidated (CleanEvict for a home line, dropped for a local line) (phase 3).
-4. The sequencer waits until the table entries of the region have retired (phase 4).
+   invalidated (CleanEvict for a home line, dropped for a local line) (step 3).
+4. The sequencer waits until the table entries of the region have retired (step 4).
 5. If the region leaves this instance (the old owner is this instance and the new one is not),
    RegionRelease is sent. If it comes to this instance, RegionClaim is sent. The sequencer then
-   waits for RegionAck (phase 5). No message is sent otherwise.
-6. On success the new owner is written to the owner table and ``DONE`` and ``FLIP_DONE`` are set.
-   On a refusal the owner table is left unchanged and ``ERROR``, ``FLIP_ERROR`` and
-   ``ERR_STATUS.REGION_ACK`` are set. ``BUSY`` clears and the port accepts the held bursts.
+   waits for RegionAck (step 5). No message is sent otherwise.
+6. On success the new owner is written to the owner table and ``DONE`` is set. On a refusal the
+   owner table is left unchanged, and ``ERROR`` and ``ERR_STATUS.REGION_ACK`` are set. In both
+   cases ``IRQ_STATUS.FLIP_DONE`` is set, ``BUSY`` clears and the port accepts the held bursts,
+   all in the same cycle.
 
 A change of ownership is a system sequence run by software. The region is first flipped in each
 instance that is not the new owner, so that their copies are written back, and then in the new
 owner, whose claim makes the home recall the copies held by the host. A flip whose old and new
 owner are both other than this instance sends no message and only writes the owner table, which
-is how software brings the view of an instance up to date after that instance was reset.
+is how software brings the view of an instance up to date after that instance was reset. A flip
+to the owner that the table already holds still drains and walks, so it writes back and
+invalidates the lines of the region in this instance, and then ends without a message.
 
 
 Throughput and latency
@@ -951,6 +1036,9 @@ the order is free, either order is correct and a checker must accept both.
        stale, and RspV for SnpProbe). A clean or already snooped entry is answered RspI.
    * - A snoop to a region owned by an instance
      - Answered RspI without a lookup.
+   * - Two snoops to one line
+     - Answered in the order in which they arrived. Snoops to different lines can be answered in
+       any order.
    * - A flip and cluster traffic to its region
      - Bursts accepted before the block issue all their beats under the old owner. Later ARs and AWs
        that touch the region wait at their channel until the flip ends and then see the new owner.
@@ -960,11 +1048,11 @@ the order is free, either order is correct and a checker must accept both.
    * - A flip start while a flip is running
      - Refused with PSLVERR. The running flip goes on.
    * - A flip started during the init walk
-     - Accepted. It waits in phase 1 and runs once the walk ends.
+     - Accepted. It waits in step 1 and runs once the walk ends.
    * - An owner table read during a flip
      - Returns the old owner until step 6.
    * - Fill data from the link and from HBM in one cycle
-     - The link beat is written first and ``m_r_ready_o`` is held low.
+     - The link beat is written first, and the HBM beat waits in the master.
    * - A reset of the instance during traffic
      - Given under Reset below.
    * - An access in the first cycle after reset

@@ -218,49 +218,98 @@ snoops go on.
 Snoop engine
 ============
 
-The snoop queue has ``SnpCredits`` entries. A snoop for a region owned by an instance is answered
-RspI from the queue without a bank access. Other snoops are offered to their banks. The engine
-offers at most one snoop per cycle and keeps at most one snoop in flight per bank. The bank
-returns its result in S4: a reject, which leaves the entry in the queue for a later retry, or a
-response with its data from the data array or a table index. For a table index the engine reads
-the table data RAM, whose data arrives in the next cycle, and then sends the SRSP. The SNP credit
-returns when the SRSP is sent. Snoop responses have a data path and channel of their
-own and do not wait on REQ or EDAT.
+The snoop queue has ``SnpCredits`` entries, at most eight. A snoop for a region owned by an
+instance is answered RspI from the queue without a bank access. Other snoops are offered to their
+banks, at most one per cycle, and each bank holds at most one snoop from the time it is offered
+until its SRSP is sent. Queued snoops take turns in round-robin order and go ahead of a snoop
+that arrives in the same cycle. An arriving snoop is offered to its bank straight away when the
+bank is free, no older snoop holds it back and no queued snoop is offered in that cycle.
 
-The path from ``snp_valid_i`` to ``srsp_valid_o`` for a snoop without conflict is budgeted at 10
-cycles: input register, queue and owner lookup, offer, S0 to S4, response assembly and output
-register.
+A snoop waits while an older snoop to the same line is in the queue, both for its bank offer and
+for its SRSP, so the snoops to one line are answered in arrival order. The same holds for snoops
+answered without a lookup.
+
+The bank returns its result in S4. A reject frees the bank and leaves the snoop in its entry,
+which sits out four cycles before it is offered again so that the fill or victim write it waits
+for can take the bank. A response carries its data from the data array or a table index. For a
+table index the engine reads the table data RAM, one read per cycle with the lowest bank first,
+and the data arrives in the next cycle. Answered snoops take turns for the link in round-robin
+order, and a response that finds no SRSP credit is held until one arrives. The SNP credit returns
+when the SRSP goes to the link. Snoop responses have a data path and channel of their own and do
+not wait on REQ or EDAT.
+
+Without a conflict and with an SRSP credit at hand, a snoop is answered within the cycles below,
+counted from ``snp_valid_i`` to ``srsp_valid_o``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Case
+     - Cycles
+     - Path
+   * - Data from the data array, or no data
+     - 8
+     - Link input register (0), owner lookup and bank offer (1), S0 to S4 (2 to 6), SRSP choice
+       into the link (7), ``srsp_valid_o`` (8)
+   * - Data from the table
+     - 10
+     - As above, with the table read and its data (7, 8) before the SRSP choice (9)
+   * - Region owned by an instance
+     - 3
+     - Link input register (0), owner lookup (1), SRSP choice (2), ``srsp_valid_o`` (3)
 
 
 Host link
 =========
 
 The link registers all channels on both sides. REQ, EDAT and SRSP leave from output registers,
-and RSP, FDAT and SNP enter through input registers. Each outgoing channel has a credit counter.
-REQ is arbitrated round-robin between the trackers, the table and the flip sequencer. An RSP is
-routed by its opcode to the trackers (GO, GO_ERR), the table (WbAck) or the flip sequencer
-(RegionAck) and applied in the cycle after it arrives. A snoop needs more cycles than that to
-reach S2, so it always sees the GOs that arrived before it. Until ``link_active_o`` rises the
-link drops incoming messages and returns no credits.
+and RSP, FDAT and SNP enter through input registers, as do the credit pulses from the home. REQ
+is arbitrated round-robin between the trackers, the table and the flip sequencer, and a source
+takes part only while the credits that its message needs are at hand. An RSP is routed by its
+opcode to the trackers (GO, GO_ERR), the table (WbAck) or the flip sequencer (RegionAck) and
+applied in the cycle after it arrives. A snoop needs more cycles than that to reach S2, so it
+always sees the GOs that arrived before it. Until ``link_active_o`` rises the link drops incoming
+messages and credit pulses and returns no credits.
+
+Each outgoing channel has a 6-bit credit counter, which saturates at 63 and carries an assertion
+against overflow. The credits owed to the home are held as a count for each incoming channel and
+leave at one pulse per cycle. The initial credits are loaded into these counts when
+``link_active_o`` rises, so the first pulse comes one cycle after the rise and later returns
+queue behind the initial ones.
 
 
 Ownership unit
 ==============
 
 The owner table holds 1,024 owners of 3 bits in flops, reset to the home. It answers one lookup
-per cycle for the port and one for the snoop engine, and it is read through the APB registers.
+per cycle for the port and one for the snoop engine, both combinational, and it is read through
+the APB registers.
 
 The HBM master turns tracker reads and table writes into single-beat AXI4 transfers. The read ID
 is the tracker index and the write ID is the table entry index, so responses need no reordering.
+AR, AW, W and R each pass through a two-entry buffer. A write enters the AW and W buffers
+together, and R data waits in its buffer while FDAT beats hold the fill buffer's write port. B is
+always accepted and reaches the table one cycle later. To report the address of a failing
+transfer, the master keeps the window offset of each outstanding read and write in two small
+RAMs indexed by ID, and reads the entry when an error response arrives.
 
 The flip sequencer runs the steps given in the interface specification. It blocks the region at
 the port, waits for the port's drained signal and for the trackers of the region to retire, then
-sends one flush step per set to each bank. A flush step evicts, in S2, the first valid way of
-its set that is not in P and whose line is in the region, through the table or by dropping it,
-and reports in S4 whether it evicted, whether the line was dirty, and whether more ways of the
-set are still in the region. The sequencer repeats the step for a set until none remain. It then
-waits until no table entry of the region is busy, exchanges the region message and writes the
-owner.
+sends one flush step per set to each bank, with one step in flight per bank. A flush step evicts,
+in S2, the first valid way of its set that is not in P and whose line is in the region, through
+the table or by dropping it, and reports in S4 whether it evicted, whether the line was dirty, and
+whether more ways of the set are still in the region. The sequencer repeats the step for a set
+until none remain, counting dirty evictions as written back and clean ones as invalidated. It then
+waits until no table entry of the region is busy, exchanges the region message if the region
+enters or leaves this instance, and writes the owner. The drain and retire conditions come from
+registered flags in other units, so each is sampled only from the fourth cycle of its step. A
+RegionAck that arrives while the sequencer is not waiting for one is flagged here as a protocol
+error, because the link cannot tell whether it was expected.
+
+The register file latches the read data and PSLVERR in the setup phase of each transfer and
+drives them in the access phase from registers. It records error events from the link, the
+trackers, the table, the HBM master and the sequencer, and registers ``irq_o``.
 
 
 RAMs

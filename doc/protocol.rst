@@ -37,7 +37,7 @@ Messages
      - Eviction of an E or S line. Answered by WbAck.
    * - RegionClaim, RegionRelease
      - REQ
-     - Change of region ownership by a flip. Answered by RegionAck.
+     - Sent by a flip that moves a region to or from the sending device. Answered by RegionAck.
    * - GO
      - RSP
      - Grant of a line in S or E, followed by one FDAT beat that can arrive before or after it.
@@ -49,7 +49,8 @@ Messages
      - Acknowledgment of an eviction. The table entry retires.
    * - RegionAck
      - RSP
-     - Answer to a region message, with ``err`` set on a refusal.
+     - Answer to a region message, with ``err`` set on a refusal. After a refusal the device
+       keeps its owner table as it was.
    * - SnpInv
      - SNP
      - Invalidate. A dirty holder returns its data.
@@ -217,7 +218,8 @@ Snoop conflicts
 A snoop for a region owned by an instance is answered RspI without a lookup. Any other snoop
 enters its bank and is resolved in the decide stage by the first row of the table below that
 matches. A rejected snoop stays in its snoop queue entry and is retried, and its SNP credit is
-returned only when it is answered.
+returned only when it is answered. Snoops to one line are answered in the order in which they
+arrive.
 
 .. list-table::
    :header-rows: 1
