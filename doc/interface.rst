@@ -924,7 +924,8 @@ Fields
 Errors and interrupts
 ---------------------
 
-An error is first when ``ERR_STATUS`` [3:0] is zero in the cycle in which the error is recorded.
+An error is first when ``ERR_STATUS`` [3:0] is zero in the cycle in which the error is recorded,
+after any software clear of that cycle.
 Its cause is loaded into ``ERR_FIRST`` and its address into ``ERR_ADDR_LO`` and ``ERR_ADDR_HI``,
 and they hold until a later error is first. Clearing bits [12:8] alone therefore does not let a
 new error be captured. The address is the line address of an HBM read or write error and the base
@@ -934,7 +935,7 @@ cycle, the lowest cause code among them is loaded, with the address of that erro
 
 When the hardware sets a W1C bit in the cycle in which software clears it, the bit stays set. An
 error recorded in the access phase of the write that clears ``ERR_STATUS`` [3:0] therefore stays
-in ``ERR_STATUS`` but is not captured, because the bits were not yet zero in that cycle.
+in ``ERR_STATUS`` and is captured as the first error.
 
 ``irq_o`` is registered. It changes in the same cycle as ``IRQ_STATUS`` and one cycle after a
 write to ``IRQ_ENABLE`` takes effect.

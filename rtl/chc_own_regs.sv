@@ -114,6 +114,7 @@ module chc_own_regs
   logic [IrqBits-1:0] irq_status_q, irq_status_d;
   logic [IrqBits-1:0] irq_enable_q;
   logic [ErrBits-1:0] err_status_q, err_status_d;
+  logic [ErrRegionAck:ErrProtocol] err_summary_kept;
   logic [ErrBits-1:0] err_events;
   err_cause_e first_cause_q;
   addr_t first_addr_q;
@@ -232,6 +233,7 @@ module chc_own_regs
     if (err_events != '0) begin
       irq_status_d[IrqError] = 1'b1;
     end
+    err_summary_kept = err_status_d[ErrRegionAck:ErrProtocol];
     err_status_d = err_status_d | err_events;
   end
 
@@ -275,8 +277,8 @@ module chc_own_regs
         flip_error_q <= flip_error_i;
       end
 
-      // first error since the summary bits were last clear
-      if (err_status_q[ErrRegionAck:ErrProtocol] == '0) begin
+      // an error in the cycle that clears the summary bits counts as first
+      if (err_summary_kept == '0) begin
         if (err_events[ErrProtocol]) begin
           first_cause_q <= CauseProtocol;
           first_addr_q  <= '0;
