@@ -1,0 +1,515 @@
+`include "chc_assert.svh"
+
+module chc_bank
+  import chc_pkg::*;
+  import chc_bank_pkg::*;
+#(
+    parameter int unsigned Sets = SetsDefault,
+    parameter int unsigned BankIndex = 0
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic init_done_o,
+
+    // cluster operations
+    input  logic   op_valid_i,
+    input  cl_op_t op_i,
+    output logic   op_ready_o,
+
+    // responses
+    output logic    rsp_valid_o,
+    output cl_rsp_t rsp_o,
+    input  logic    rsp_ready_i,
+
+    // snoops
+    input  snp_op_t     snp_i,
+    output logic        snp_take_o,
+    output snp_result_t snp_result_o,
+
+    // fills
+    input  fill_offer_t fill_i,
+    output logic        fill_take_o,
+    output fbuf_rd_t    fbuf_rd_o,
+    input  data_t       fbuf_rdata_i,
+
+    // tracker search and update
+    output search_t     trk_search_o,
+    input  trk_match_t  trk_match_i,
+    input  spare_t      trk_spare_i,
+    output trk_update_t trk_update_o,
+
+    // ordering table search and update
+    output search_t     wbt_search_o,
+    input  wbt_match_t  wbt_match_i,
+    input  spare_t      wbt_spare_i,
+    output wbt_update_t wbt_update_o,
+    output victim_t     victim_o,
+    input  logic        victim_busy_i,
+
+    // flush steps
+    input  flush_op_t     flush_i,
+    output logic          flush_take_o,
+    output flush_result_t flush_result_o,
+
+    // tag writes for checkers
+    output tag_obs_t tag_obs_o
+);
+
+  localparam int unsigned SetWidth = $clog2(Sets);
+  localparam int unsigned InputCountWidth = $clog2(InputDepth + 1);
+
+  typedef logic [SetWidth-1:0] set_t;
+
+  function automatic line_t set_line(set_t set);
+    line_t line;
+    line = '0;
+    line[BankWidth+:SetWidth] = set;
+    line[BankWidth-1:0] = bank_t'(BankIndex);
+    return line;
+  endfunction
+
+  // init walk
+  logic init_active_q;
+  set_t init_set_q;
+  logic init_done_q;
+
+  // input queue
+  logic in_full;
+  logic in_valid;
+  logic in_pop;
+  cl_op_t in_op;
+  logic [InputCountWidth-1:0] in_count;
+
+  // S0
+  logic snp_req;
+  logic fill_req;
+  logic replay_req;
+  logic flush_req;
+  logic new_req;
+  logic pick_snp;
+  logic pick_fill;
+  logic pick_replay;
+  logic pick_flush;
+  logic pick_init;
+  logic pick_new;
+  logic [5:0] picks;
+  logic s0_fire;
+  logic prefer_fill_q;
+  op_ctl_t s0_op;
+  logic hold;
+  logic advance;
+  logic rsp_room;
+  logic replay_room;
+
+  // stages
+  set_t s0_set;
+  set_t s1_set;
+  set_t s2_set;
+  set_t s4_set;
+  set_t fill_set;
+  logic s1_valid_q;
+  logic s2_valid_q;
+  logic s3_valid_q;
+  logic s4_valid_q;
+  op_ctl_t s1_q;
+  data_t s1_data_q;
+  strb_t s1_strb_q;
+  data_t s1_data;
+  strb_t s1_strb;
+  lookup_t s1_lookup;
+  op_ctl_t s2_q;
+  lookup_t s2_lookup_q;
+  data_t s2_data_q;
+  strb_t s2_strb_q;
+  decision_t decision;
+  late_t s3_q;
+  data_t s3_data_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the fill index is used in S3 only
+  late_t s4_q;
+  // verilator lint_on UNUSEDSIGNAL
+  data_t s4_data_q;
+
+  // replay queue
+  logic replay_head_valid;
+  replay_slot_t replay_head_slot;
+  cl_ctl_t replay_head_op;
+  data_t replay_data;
+  strb_t replay_strb;
+  logic [1:0] replay_probe_hit;
+  logic [ReplayCountWidth-1:0] replay_count;
+  logic [ReplayCountWidth-1:0] replay_claim;
+  cl_ctl_t replay_alloc_op;
+  logic replay_alloc;
+  logic replay_rearm;
+  logic replay_retire;
+  logic s2_has_line;
+
+  // S4 data
+  data_t old_row;
+  data_t merged_row;
+  data_t rsp_data;
+  logic victim_room;
+  tag_obs_t tag_obs_q;
+
+  // init walk and input queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_active_q <= 1'b1;
+      init_set_q <= '0;
+      init_done_q <= 1'b0;
+    end else begin
+      if (pick_init && s0_fire) begin
+        init_set_q <= init_set_q + 1'b1;
+        if (init_set_q == set_t'(Sets - 1)) begin
+          init_active_q <= 1'b0;
+        end
+      end
+      if (s2_valid_q && (s2_q.kind == OpInit) && (s2_set == set_t'(Sets - 1))) begin
+        init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done_o = init_done_q;
+  assign op_ready_o  = init_done_q && !in_full;
+
+  chc_fifo #(
+      .Width($bits(cl_op_t)),
+      .Depth(InputDepth)
+  ) u_input (
+      .clk_i,
+      .rst_ni,
+      .push_i (op_valid_i && op_ready_o),
+      .data_i (op_i),
+      .full_o (in_full),
+      .pop_i  (in_pop),
+      .valid_o(in_valid),
+      .data_o (in_op),
+      .count_o(in_count)
+  );
+
+  // S0 arbitration
+  assign s0_set = s0_op.line[BankWidth+:SetWidth];
+  assign s1_set = s1_q.line[BankWidth+:SetWidth];
+  assign s2_set = s2_q.line[BankWidth+:SetWidth];
+  assign s4_set = s4_q.line[BankWidth+:SetWidth];
+  assign fill_set = fill_i.line[BankWidth+:SetWidth];
+  // an operation right behind its own set waits a cycle and takes the row from the write
+  // register, because a bypass from the decide logic would not close timing
+  assign hold = s1_valid_q && s2_valid_q && (s1_set == s2_set);
+  assign advance = !hold;
+
+  always_comb begin
+    replay_claim = replay_count + ReplayCountWidth'(1'b1);
+    if (s1_valid_q && (s1_q.kind == OpCluster) && !s1_q.replay) begin
+      replay_claim = replay_claim + ReplayCountWidth'(1'b1);
+    end
+    if (s2_valid_q && (s2_q.kind == OpCluster) && !s2_q.replay) begin
+      replay_claim = replay_claim + ReplayCountWidth'(1'b1);
+    end
+  end
+
+  assign replay_room = replay_claim <= ReplayCountWidth'(ReplayDepth);
+
+  // a fill must never be held in S1, since its fill buffer read is timed from the take
+  assign snp_req = init_done_q && snp_i.valid;
+  assign fill_req = init_done_q && fill_i.valid && rsp_room &&
+      !(s1_valid_q && (s1_set == fill_set));
+  assign replay_req = replay_head_valid && rsp_room;
+  assign flush_req = init_done_q && flush_i.valid;
+  assign new_req = init_done_q && in_valid && rsp_room && replay_room && !replay_probe_hit[0];
+
+  assign pick_snp = snp_req && !(fill_req && prefer_fill_q);
+  assign pick_fill = fill_req && !pick_snp;
+  assign pick_replay = replay_req && !snp_req && !fill_req;
+  assign pick_init = init_active_q && !snp_req && !fill_req && !replay_req;
+  assign pick_flush = flush_req && !init_active_q && !snp_req && !fill_req && !replay_req;
+  assign pick_new = new_req && !init_active_q && !snp_req && !fill_req && !replay_req && !flush_req;
+
+  assign picks = {pick_snp, pick_fill, pick_replay, pick_init, pick_flush, pick_new};
+  assign s0_fire = advance && (picks != '0);
+  assign snp_take_o = pick_snp && advance;
+  assign fill_take_o = pick_fill && advance;
+  assign flush_take_o = pick_flush && advance;
+  assign in_pop = pick_new && advance;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefer_fill_q <= 1'b0;
+    end else if (snp_take_o) begin
+      prefer_fill_q <= 1'b1;
+    end else if (fill_take_o) begin
+      prefer_fill_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    s0_op = '0;
+    if (pick_snp) begin
+      s0_op.kind = OpSnoop;
+      s0_op.line = snp_i.line;
+      s0_op.snp_op = snp_i.op;
+      s0_op.snp_qidx = snp_i.qidx;
+    end else if (pick_fill) begin
+      s0_op.kind = OpFill;
+      s0_op.line = fill_i.line;
+      s0_op.fill_idx = fill_i.idx;
+      s0_op.fill_way = fill_i.way;
+    end else if (pick_replay) begin
+      s0_op.kind = OpCluster;
+      s0_op.replay = 1'b1;
+      s0_op.replay_slot = replay_head_slot;
+      s0_op.write = replay_head_op.write;
+      s0_op.line = replay_head_op.line;
+      s0_op.local_line = replay_head_op.local_line;
+      s0_op.idx = replay_head_op.idx;
+    end else if (pick_init) begin
+      s0_op.kind = OpInit;
+      s0_op.line = set_line(init_set_q);
+    end else if (pick_flush) begin
+      s0_op.kind   = OpFlush;
+      s0_op.line   = set_line(set_t'(flush_i.set));
+      s0_op.region = flush_i.region;
+    end else begin
+      s0_op.kind = OpCluster;
+      s0_op.write = in_op.write;
+      s0_op.line = in_op.line;
+      s0_op.local_line = in_op.local_line;
+      s0_op.idx = in_op.idx;
+    end
+  end
+
+  // S0 to S2
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+    end else begin
+      if (advance) begin
+        s1_valid_q <= s0_fire;
+      end
+      s2_valid_q <= s1_valid_q && advance;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      s1_q <= s0_op;
+      s1_data_q <= in_op.data;
+      s1_strb_q <= in_op.strb;
+      s2_q <= s1_q;
+      s2_lookup_q <= s1_lookup;
+      s2_data_q <= s1_data;
+      s2_strb_q <= s1_strb;
+    end
+  end
+
+  // a replayed operation's payload arrives from the replay queue in S1
+  assign s1_data = s1_q.replay ? replay_data : s1_data_q;
+  assign s1_strb = s1_q.replay ? replay_strb : s1_strb_q;
+
+  chc_bank_tags #(
+      .Sets     (Sets),
+      .BankIndex(BankIndex)
+  ) u_tags (
+      .clk_i,
+      .rst_ni,
+      .rd_en_i        (s0_fire),
+      .rd_set_i       (s0_set),
+      .s1_valid_i     (s1_valid_q),
+      .s1_op_i        (s1_q),
+      .s1_hold_i      (hold),
+      .s1_advance_i   (advance && s1_valid_q),
+      .s1_lookup_o    (s1_lookup),
+      .s2_set_i       (s2_set),
+      .s2_write_i     (decision.tag_write),
+      .s2_plru_touch_i(decision.plru_touch)
+  );
+
+  // the victim register shows busy only once S4 has written it, so evictions still in S3
+  // and S4 count as well
+  assign victim_room = !victim_busy_i && !(s3_valid_q && s3_q.victim) &&
+      !(s4_valid_q && s4_q.victim);
+
+  // S2 decide
+  chc_bank_decide u_decide (
+      .clk_i,
+      .rst_ni,
+      .op_valid_i   (s2_valid_q),
+      .op_i         (s2_q),
+      .strb_i       (s2_strb_q),
+      .lookup_i     (s2_lookup_q),
+      .queued_line_i(replay_probe_hit[1]),
+      .trk_match_i,
+      .trk_spare_i,
+      .wbt_match_i,
+      .wbt_spare_i,
+      .victim_room_i(victim_room),
+      .trk_search_o,
+      .wbt_search_o,
+      .trk_update_o,
+      .wbt_update_o,
+      .decision_o   (decision)
+  );
+
+  assign s2_has_line = s2_q.kind inside {OpCluster, OpFill, OpSnoop};
+  assign replay_alloc = decision.reject && !s2_q.replay;
+  assign replay_rearm = decision.reject && s2_q.replay;
+  assign replay_retire = s2_valid_q && (s2_q.kind == OpCluster) && s2_q.replay && !decision.reject;
+
+  assign replay_alloc_op = '{
+          write: s2_q.write,
+          line: s2_q.line,
+          local_line: s2_q.local_line,
+          idx: s2_q.idx
+      };
+
+  chc_bank_replay u_replay (
+      .clk_i,
+      .rst_ni,
+      .alloc_i          (replay_alloc),
+      .alloc_op_i       (replay_alloc_op),
+      .alloc_data_i     (s2_data_q),
+      .alloc_strb_i     (s2_strb_q),
+      .wait_tracker_i   (decision.wait_tracker),
+      .wait_table_i     (decision.wait_table),
+      .wait_fill_i      (decision.wait_fill),
+      .rearm_i          (replay_rearm),
+      .retire_i         (replay_retire),
+      .outcome_slot_i   (s2_q.replay_slot),
+      .head_valid_o     (replay_head_valid),
+      .head_slot_o      (replay_head_slot),
+      .head_op_o        (replay_head_op),
+      .pop_i            (pick_replay && advance),
+      .pop_data_o       (replay_data),
+      .pop_strb_o       (replay_strb),
+      .trk_spare_valid_i(trk_spare_i.valid),
+      .wbt_spare_valid_i(wbt_spare_i.valid),
+      .fill_done_i      (s2_valid_q && (s2_q.kind == OpFill)),
+      .probe_line_i     ({s2_q.line, in_op.line}),
+      .probe_hit_o      (replay_probe_hit),
+      .count_o          (replay_count)
+  );
+
+  // S2 to S4
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+      tag_obs_q  <= '0;
+    end else begin
+      s3_valid_q <= decision.late_valid;
+      s4_valid_q <= s3_valid_q;
+      tag_obs_q <= '{
+          valid: decision.tag_write.valid && !decision.tag_write.init,
+          line: decision.tag_write.line,
+          way: decision.tag_write.way,
+          state: decision.tag_write.state,
+          local_line: decision.tag_write.local_line
+      };
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s3_q <= decision.late;
+    s3_data_q <= s2_data_q;
+    s4_q <= s3_q;
+    s4_data_q <= s3_data_q;
+  end
+
+  assign tag_obs_o = tag_obs_q;
+
+  // S3 fill buffer read
+  assign fbuf_rd_o = '{valid: s3_valid_q && s3_q.fill, idx: s3_q.fill_idx};
+
+  chc_data_array #(
+      .Sets(Sets)
+  ) u_data (
+      .clk_i,
+      .rst_ni,
+      .rd_en_i    (s2_valid_q && decision.data_read),
+      .rd_row_i   ({s2_set, decision.late.way}),
+      .rd_data_o  (old_row),
+      .wr_en_i    (s4_valid_q && s4_q.data_write),
+      .wr_row_i   ({s4_set, s4_q.way}),
+      .wr_data_i  (s4_q.fill ? fbuf_rdata_i : s4_data_q),
+      .wr_strb_i  (s4_q.merge_strb),
+      .wr_merged_o(merged_row)
+  );
+
+  // S4 results
+  always_comb begin
+    if (s4_q.rsp_err || (s4_q.rsp_list[0].write && !s4_q.fill)) begin
+      rsp_data = '0;
+    end else if (s4_q.fill) begin
+      rsp_data = merged_row;
+    end else begin
+      rsp_data = old_row;
+    end
+  end
+
+  assign victim_o = '{valid: s4_valid_q && s4_q.victim, idx: s4_q.victim_idx, data: old_row};
+
+  assign snp_result_o = '{
+          valid: s4_valid_q && s4_q.snoop,
+          qidx: s4_q.snp_qidx,
+          reject: s4_q.snp_reject,
+          op: s4_q.snp_op,
+          has_data: s4_q.snp_has_data,
+          from_table: s4_q.snp_from_table,
+          table_idx: s4_q.snp_table_idx,
+          data: (s4_q.snp_has_data && !s4_q.snp_from_table) ? old_row : '0
+      };
+
+  assign flush_result_o = '{
+          valid: s4_valid_q && s4_q.flush,
+          evicted: s4_q.flush_evicted,
+          dirty: s4_q.flush_dirty,
+          more: s4_q.flush_more
+      };
+
+  chc_bank_rspq #(
+      .Depth(RspQueueDepth)
+  ) u_rspq (
+      .clk_i,
+      .rst_ni,
+      .reserve_i   (s0_fire && (pick_fill || pick_replay || pick_new)),
+      .release_i   (s2_valid_q && decision.release_rsp),
+      .room_o      (rsp_room),
+      .push_i      (s4_valid_q && s4_q.rsp),
+      .push_count_i(s4_q.rsp_count),
+      .push_list_i (s4_q.rsp_list),
+      .push_err_i  (s4_q.rsp_err),
+      .push_data_i (rsp_data),
+      .rsp_valid_o,
+      .rsp_o,
+      .rsp_ready_i
+  );
+
+  // handshakes
+  `CHC_ASSERT(SnoopTakeOffered, snp_take_o |-> snp_i.valid)
+  `CHC_ASSERT(FillTakeOffered, fill_take_o |-> fill_i.valid)
+  `CHC_ASSERT(FlushTakeOffered, flush_take_o |-> flush_i.valid)
+  `CHC_ASSERT(InputPopValid, in_pop |-> in_valid)
+  `CHC_ASSERT(InputCountInRange, in_count <= InputCountWidth'(InputDepth))
+  `CHC_ASSERT(NothingBeforeInit,
+              (snp_take_o || fill_take_o || flush_take_o || op_ready_o) |-> init_done_q)
+  `CHC_ASSERT(InitDoneStays, init_done_q |=> init_done_q)
+  `CHC_ASSERT(OnePick, $onehot0(picks))
+  `CHC_ASSERT(FillBufferReadTimed, fbuf_rd_o.valid |-> $past(fill_take_o, 3))
+  `CHC_ASSERT(VictimRegisterFree, victim_o.valid |-> !victim_busy_i)
+
+  // pipeline
+  `CHC_ASSERT(HoldOneCycle, hold |=> !hold)
+  `CHC_ASSERT(FillNeverHeld, hold |-> (s1_q.kind != OpFill))
+  `CHC_ASSERT(ReplayNeverOverflows, replay_claim <= ReplayCountWidth'(ReplayDepth + 1))
+  `CHC_ASSERT(LineInBank, s2_valid_q && s2_has_line |-> (32'(line_bank(s2_q.line)) == BankIndex))
+  `CHC_ASSERT_KNOWN(TakesKnown, {snp_take_o, fill_take_o, flush_take_o, op_ready_o})
+  `CHC_ASSERT_KNOWN(ResultsKnown, {snp_result_o.valid, victim_o.valid, flush_result_o.valid,
+                                   fbuf_rd_o.valid, tag_obs_o.valid})
+  `CHC_ASSERT_KNOWN(SearchKnown, {trk_search_o.valid, wbt_search_o.valid})
+  `CHC_COVER(SameSetHold, hold)
+  `CHC_COVER(SnoopAndFillMeet, snp_req && fill_req)
+
+endmodule
