@@ -57,7 +57,8 @@ def run_one(run, args):
         workdir=workdir,
     )
     if run["suite"] in args.random_init_suites:
-        command += " " + args.random_init.format(seed=run["seed"])
+        module = args.random_init_suites[run["suite"]]
+        command += " " + args.random_init.format(seed=run["seed"], module=module)
     log_path = os.path.join(workdir, "log.txt")
     start = time.time()
     with open(log_path, "w") as log:
@@ -92,7 +93,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True, help="command template of one run")
     parser.add_argument("--random-init", default="", help="extra options for a random start")
-    parser.add_argument("--random-init-suites", default="", help="comma-separated suites")
+    parser.add_argument(
+        "--random-init-suites", default="", help="comma-separated suite:module pairs"
+    )
     parser.add_argument("--list", action="append", required=True)
     parser.add_argument("--known", default=None, help="known failures, one run name a line")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
@@ -101,7 +104,9 @@ def main():
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--root", default=".")
     args = parser.parse_args()
-    args.random_init_suites = set(filter(None, args.random_init_suites.split(",")))
+    args.random_init_suites = dict(
+        pair.split(":", 1) for pair in filter(None, args.random_init_suites.split(","))
+    )
 
     runs = []
     for path in args.list:

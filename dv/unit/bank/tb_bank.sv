@@ -1,0 +1,114 @@
+`timescale 1ns / 1ps
+
+module tb_bank;
+
+  import chc_pkg::*;
+  import tb_bank_pkg::*;
+
+`ifndef TB_SETS
+  `define TB_SETS 16
+`endif
+
+  localparam int unsigned Sets = `TB_SETS;
+  localparam int unsigned BankIndex = 1;
+
+  logic clk;
+  logic [TableEntries-1:0] retire;
+  logic victim_busy;
+  spare_t trk_spare;
+  spare_t wbt_spare;
+  data_t fbuf_rdata;
+
+  tb_bank_if vif (.clk(clk));
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  chc_bank #(
+      .Sets     (Sets),
+      .BankIndex(BankIndex)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_ni        (vif.rst_n),
+      .init_done_o   (vif.init_done),
+      .op_valid_i    (vif.op_valid),
+      .op_i          (vif.op),
+      .op_ready_o    (vif.op_ready),
+      .rsp_valid_o   (vif.rsp_valid),
+      .rsp_o         (vif.rsp),
+      .rsp_ready_i   (vif.rsp_ready),
+      .snp_i         (vif.snp),
+      .snp_take_o    (vif.snp_take),
+      .snp_result_o  (vif.snp_result),
+      .fill_i        (vif.fill),
+      .fill_take_o   (vif.fill_take),
+      .fbuf_rd_o     (vif.fbuf_rd),
+      .fbuf_rdata_i  (fbuf_rdata),
+      .trk_search_o  (vif.trk_search),
+      .trk_match_i   (vif.trk_match),
+      .trk_spare_i   (trk_spare),
+      .trk_update_o  (vif.trk_update),
+      .wbt_search_o  (vif.wbt_search),
+      .wbt_match_i   (vif.wbt_match),
+      .wbt_spare_i   (wbt_spare),
+      .wbt_update_o  (vif.wbt_update),
+      .victim_o      (vif.victim),
+      .victim_busy_i (victim_busy),
+      .flush_i       (vif.flush),
+      .flush_take_o  (vif.flush_take),
+      .flush_result_o(vif.flush_result),
+      .tag_obs_o     (vif.tag_obs)
+  );
+
+  tb_bank_trackers u_trackers (
+      .clk_i       (clk),
+      .rst_ni      (vif.rst_n),
+      .search_i    (vif.trk_search),
+      .match_o     (vif.trk_match),
+      .spare_o     (trk_spare),
+      .update_i    (vif.trk_update),
+      .fill_o      (vif.fill),
+      .fill_take_i (vif.fill_take),
+      .fbuf_rd_i   (vif.fbuf_rd),
+      .fbuf_rdata_o(fbuf_rdata),
+      .retire_i    (retire)
+  );
+
+  tb_bank_table u_table (
+      .clk_i        (clk),
+      .rst_ni       (vif.rst_n),
+      .search_i     (vif.wbt_search),
+      .match_o      (vif.wbt_match),
+      .spare_o      (wbt_spare),
+      .update_i     (vif.wbt_update),
+      .victim_i     (vif.victim),
+      .victim_busy_o(victim_busy),
+      .retire_o     (retire)
+  );
+
+  initial begin
+    string name;
+    env test_env;
+    if (!$value$plusargs("TEST=%s", name)) begin
+      name = "random";
+    end
+    vif.rst_n = 1'b0;
+    test_env  = new(vif, Sets, BankIndex);
+    fork
+      test_env.run(name);
+      begin
+        repeat (4) @(posedge clk);
+        @(negedge clk);
+        vif.rst_n = 1'b1;
+      end
+    join
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,40 @@
+interface tb_bank_if
+  import chc_pkg::*;
+(
+    input logic clk
+);
+
+  logic          rst_n;
+  logic          init_done;
+
+  logic          op_valid;
+  cl_op_t        op;
+  logic          op_ready;
+
+  logic          rsp_valid;
+  cl_rsp_t       rsp;
+  logic          rsp_ready;
+
+  snp_op_t       snp;
+  logic          snp_take;
+  snp_result_t   snp_result;
+
+  flush_op_t     flush;
+  logic          flush_take;
+  flush_result_t flush_result;
+
+  tag_obs_t      tag_obs;
+
+  // seen between the bank and the stand-ins
+  fill_offer_t   fill;
+  logic          fill_take;
+  fbuf_rd_t      fbuf_rd;
+  search_t       trk_search;
+  trk_match_t    trk_match;
+  trk_update_t   trk_update;
+  search_t       wbt_search;
+  wbt_match_t    wbt_match;
+  wbt_update_t   wbt_update;
+  victim_t       victim;
+
+endinterface

@@ -1,0 +1,1483 @@
+package tb_bank_pkg;
+
+  import chc_pkg::*;
+
+  // settings read by the stand-ins
+  int unsigned cfg_trackers = Trackers;
+  int unsigned cfg_entries = TableEntries;
+  int unsigned cfg_go_min = 4;
+  int unsigned cfg_go_max = 30;
+  int unsigned cfg_ack_min = 4;
+  int unsigned cfg_ack_max = 40;
+  int unsigned cfg_err_percent = 0;
+  int unsigned cfg_grant_s_percent = 30;
+  int unsigned cfg_spare_gap_percent = 0;
+  int unsigned cfg_victim_hold_max = 4;
+  int unsigned cfg_offer_skip_percent = 0;
+  bit cfg_hold_go = 1'b0;
+  bit cfg_fill_gate = 1'b1;
+
+  longint unsigned cycle;
+  int unsigned errors;
+
+  // home memory, shared by the stand-ins and the model
+  data_t memory[line_t];
+  data_t table_data[TableEntries];
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic data_t initial_value(line_t line);
+    data_t value;
+    for (int unsigned word = 0; word < DataWidth / 32; word++) begin
+      value[32*word+:32] = line[31:0] * 32'h9e37_79b9 + word * 32'h0101_0101;
+    end
+    return value;
+  endfunction
+
+  function automatic data_t mem_read(line_t line);
+    if (memory.exists(line)) begin
+      return memory[line];
+    end
+    return initial_value(line);
+  endfunction
+
+  function automatic void mem_write(line_t line, data_t data);
+    memory[line] = data;
+  endfunction
+
+  function automatic data_t merge(data_t old, data_t data, strb_t strb);
+    data_t result;
+    for (int unsigned byte_index = 0; byte_index < StrbWidth; byte_index++) begin
+      result[8*byte_index+:8] = strb[byte_index] ? data[8*byte_index+:8] : old[8*byte_index+:8];
+    end
+    return result;
+  endfunction
+
+  function automatic bit line_local(line_t line);
+    return line[11] ^ line[13];
+  endfunction
+
+  function automatic data_t random_data();
+    data_t value;
+    for (int unsigned word = 0; word < DataWidth / 32; word++) begin
+      value[32*word+:32] = $urandom();
+    end
+    return value;
+  endfunction
+
+  function automatic strb_t random_strb();
+    strb_t strb;
+    strb = {$urandom(), $urandom()};
+    if ($urandom_range(3) == 0) begin
+      strb = '1;
+    end
+    if (strb == '0) begin
+      strb[0] = 1'b1;
+    end
+    return strb;
+  endfunction
+
+  // writes to one line in the order the bank took them
+
+  typedef enum int {
+    WritePending,
+    WriteOk,
+    WriteFailed
+  } write_status_e;
+
+  class line_model;
+    data_t base;
+    int unsigned base_count;
+    data_t log_data[$];
+    strb_t log_strb[$];
+    write_status_e log_status[$];
+    int unsigned answered;
+    int unsigned holds[$];
+
+    function new(data_t init);
+      base = init;
+    endfunction
+
+    function int unsigned size();
+      return base_count + log_data.size();
+    endfunction
+
+    function int unsigned add_write(data_t data, strb_t strb);
+      log_data.push_back(data);
+      log_strb.push_back(strb);
+      log_status.push_back(WritePending);
+      return size() - 1;
+    endfunction
+
+    function void set_status(int unsigned index, write_status_e status);
+      if (index < base_count) begin
+        fail($sformatf("write %0d answered after it was folded", index));
+        return;
+      end
+      log_status[index-base_count] = status;
+      if (index + 1 > answered) begin
+        answered = index + 1;
+      end
+    endfunction
+
+    // a read or snoop taken now may return any value from here on
+    function void hold(int unsigned low);
+      holds.push_back(low);
+    endfunction
+
+    function void unhold(int unsigned low);
+      foreach (holds[i]) begin
+        if (holds[i] == low) begin
+          holds.delete(i);
+          return;
+        end
+      end
+    endfunction
+
+    function data_t value(int unsigned count);
+      data_t result;
+      result = base;
+      for (int unsigned i = 0; i + base_count < count; i++) begin
+        if (log_status[i] != WriteFailed) begin
+          result = merge(result, log_data[i], log_strb[i]);
+        end
+      end
+      return result;
+    endfunction
+
+    // data must equal the line after some prefix of writes between low and high
+    function bit explains(data_t data, int unsigned low, int unsigned high);
+      data_t candidate;
+      if (low < base_count) begin
+        low = base_count;
+      end
+      candidate = value(low);
+      for (int unsigned count = low; count <= high; count++) begin
+        if (count > low && log_status[count-1-base_count] != WriteFailed) begin
+          candidate = merge(candidate, log_data[count-1-base_count], log_strb[count-1-base_count]);
+        end
+        if (candidate === data) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // fold answered writes that no open read can still miss
+    function void fold();
+      int unsigned limit;
+      limit = answered;
+      foreach (holds[i]) begin
+        if (holds[i] < limit) begin
+          limit = holds[i];
+        end
+      end
+      while ((base_count < limit) && (log_data.size() != 0) && (log_status[0] != WritePending)) begin
+        if (log_status[0] != WriteFailed) begin
+          base = merge(base, log_data[0], log_strb[0]);
+        end
+        void'(log_data.pop_front());
+        void'(log_strb.pop_front());
+        void'(log_status.pop_front());
+        base_count++;
+      end
+    endfunction
+  endclass
+
+  // operations queued by tests
+
+  typedef struct {
+    bit write;
+    line_t line;
+    strb_t strb;
+    data_t data;
+    int unsigned gap;
+  } op_item_t;
+
+  typedef struct {
+    snp_op_e op;
+    line_t line;
+    int unsigned gap;
+  } snoop_item_t;
+
+  typedef struct {
+    bit valid;
+    line_t line;
+    int unsigned low;
+    int unsigned write_index;
+  } open_op_t;
+
+  typedef struct packed {
+    line_t line;
+    line_state_e state;
+    logic local_line;
+  } shadow_way_t;
+
+  typedef struct {
+    bit valid;
+    line_t line;
+    trk_match_t trk;
+    wbt_match_t wbt;
+    line_state_e state;
+  } search_record_t;
+
+  typedef struct {
+    bit valid;
+    line_t line;
+    evict_kind_e kind;
+    wbt_idx_t idx;
+  } alloc_record_t;
+
+  typedef struct {
+    bit valid;
+    line_t line;
+    line_state_e old_state;
+    line_state_e new_state;
+  } obs_record_t;
+
+  // model of the bank as seen at its ports and its tag writes
+
+  class scoreboard;
+    virtual tb_bank_if vif;
+    int unsigned sets;
+    int unsigned bank;
+    line_model lines[line_t];
+    open_op_t reads[ReadSlots];
+    open_op_t writes[WriteBursts];
+    shadow_way_t shadow[];
+    search_record_t history[4];
+    alloc_record_t alloc_last;
+    obs_record_t obs_last;
+    bit victim_expected;
+    line_t victim_line;
+    wbt_idx_t victim_idx;
+    bit snoop_open;
+    snp_op_e snoop_op;
+    line_t snoop_line;
+    int unsigned snoop_low;
+    bit flush_open;
+    region_t flush_region;
+    int unsigned flush_set;
+    line_t watch_line;
+    list_req_t watch_accepted[$];
+    list_req_t watch_answered[$];
+    int unsigned reads_done;
+    int unsigned writes_done;
+    int unsigned errs_seen;
+    int unsigned snoops_done;
+    int unsigned snoop_rejects;
+    int unsigned evictions;
+    int unsigned flushes_done;
+    bit check_alternation;
+    int unsigned contest_winner;
+    int last_take_set;
+    int unsigned max_list;
+    int unsigned contests;
+
+    function new(virtual tb_bank_if vif, int unsigned sets, int unsigned bank);
+      this.vif = vif;
+      this.sets = sets;
+      this.bank = bank;
+      shadow = new[sets * Ways];
+      watch_line = '1;
+      check_alternation = 1'b0;
+      reset_state();
+    endfunction
+
+    function void reset_state();
+      foreach (shadow[i]) begin
+        shadow[i] = '{line: '0, state: StI, local_line: 1'b0};
+      end
+      foreach (reads[i]) begin
+        reads[i].valid = 1'b0;
+      end
+      foreach (writes[i]) begin
+        writes[i].valid = 1'b0;
+      end
+      foreach (history[i]) begin
+        history[i].valid = 1'b0;
+      end
+      alloc_last.valid = 1'b0;
+      obs_last.valid = 1'b0;
+      victim_expected = 1'b0;
+      snoop_open = 1'b0;
+      flush_open = 1'b0;
+      contest_winner = 0;
+      last_take_set = -1;
+      max_list = 0;
+      lines.delete();
+    endfunction
+
+    function line_model model(line_t line);
+      if (!lines.exists(line)) begin
+        lines[line] = new(mem_read(line));
+      end
+      return lines[line];
+    endfunction
+
+    function int unsigned set_of(line_t line);
+      return int'(line[BankWidth+:8]) % sets;
+    endfunction
+
+    function shadow_way_t way_of(int unsigned set, int unsigned way);
+      return shadow[set*Ways+way];
+    endfunction
+
+    function line_state_e state_of(line_t line);
+      int unsigned set;
+      set = set_of(line);
+      for (int unsigned way = 0; way < Ways; way++) begin
+        if ((shadow[set*Ways+way].state != StI) && (shadow[set*Ways+way].line == line)) begin
+          return shadow[set*Ways+way].state;
+        end
+      end
+      return StI;
+    endfunction
+
+    // an operation taken by the bank, in bank order
+    function void accept(cl_op_t op);
+      line_model m;
+      m = model(op.line);
+      if (op.line == watch_line) begin
+        watch_accepted.push_back('{write: op.write, idx: op.idx});
+      end
+      if (op.write) begin
+        if (writes[op.idx].valid) begin
+          fail($sformatf("write burst entry %0d reused while open", op.idx));
+        end
+        writes[op.idx] = '{
+            valid: 1'b1,
+            line: op.line,
+            low: 0,
+            write_index: m.add_write(op.data, op.strb)
+        };
+      end else begin
+        if (reads[op.idx].valid) begin
+          fail($sformatf("read slot %0d reused while open", op.idx));
+        end
+        reads[op.idx] = '{valid: 1'b1, line: op.line, low: m.size(), write_index: 0};
+        m.hold(m.size());
+      end
+    endfunction
+
+    function void response(cl_rsp_t rsp);
+      line_model m;
+      if (rsp.write ? (writes[rsp.idx].valid && (writes[rsp.idx].line == watch_line)) :
+                      (reads[rsp.idx].valid && (reads[rsp.idx].line == watch_line))) begin
+        watch_answered.push_back('{write: rsp.write, idx: rsp.idx});
+      end
+      if (rsp.write) begin
+        if (!writes[rsp.idx].valid) begin
+          fail($sformatf("write response for idle entry %0d", rsp.idx));
+          return;
+        end
+        m = model(writes[rsp.idx].line);
+        m.set_status(writes[rsp.idx].write_index, rsp.err ? WriteFailed : WriteOk);
+        writes[rsp.idx].valid = 1'b0;
+        writes_done++;
+        m.fold();
+      end else begin
+        if (!reads[rsp.idx].valid) begin
+          fail($sformatf("read response for idle slot %0d", rsp.idx));
+          return;
+        end
+        m = model(reads[rsp.idx].line);
+        if (!rsp.err && !m.explains(rsp.data, reads[rsp.idx].low, m.size())) begin
+          fail($sformatf(
+               "read slot %0d line %h returned data no write order explains",
+               rsp.idx,
+               reads[rsp.idx].line
+               ));
+        end
+        m.unhold(reads[rsp.idx].low);
+        reads[rsp.idx].valid = 1'b0;
+        reads_done++;
+        m.fold();
+      end
+      if (rsp.err) begin
+        errs_seen++;
+      end
+    endfunction
+
+    function int unsigned open_ops();
+      int unsigned count;
+      count = 0;
+      foreach (reads[i]) begin
+        count += reads[i].valid;
+      end
+      foreach (writes[i]) begin
+        count += writes[i].valid;
+      end
+      return count;
+    endfunction
+
+    function void snoop_taken(snp_op_e op, line_t line);
+      line_model m;
+      m = model(line);
+      snoop_open = 1'b1;
+      snoop_op = op;
+      snoop_line = line;
+      snoop_low = m.answered;
+      m.hold(snoop_low);
+    endfunction
+
+    function void flush_taken(int unsigned set, region_t region);
+      flush_open = 1'b1;
+      flush_set = set;
+      flush_region = region;
+    endfunction
+
+    // expected snoop outcome from the rule table, for the state seen in S2
+    function void check_snoop(snp_result_t result, snp_op_e op, line_t line);
+      search_record_t seen;
+      bit reject;
+      srsp_op_e rsp_op;
+      bit has_data;
+      bit from_table;
+      bit table_dirty;
+      line_model m;
+      seen = history[2'(cycle-2)];
+      if (!seen.valid || (seen.line != line)) begin
+        fail($sformatf("snoop for %h has no search two cycles before its result", line));
+        return;
+      end
+      reject = 1'b0;
+      rsp_op = SrspRspI;
+      has_data = 1'b0;
+      from_table = 1'b0;
+      table_dirty = seen.wbt.kind != EvictClean;
+      if (seen.wbt.hit) begin
+        if (table_dirty && !seen.wbt.data_in) begin
+          reject = 1'b1;
+        end else if (table_dirty && !seen.wbt.snooped) begin
+          has_data = 1'b1;
+          from_table = 1'b1;
+          rsp_op = (op == SnpProbe) ? SrspRspV : SrspRspI;
+        end
+      end else if (seen.trk.hit) begin
+        reject = seen.trk.go;
+      end else if (seen.state inside {StS, StE, StM}) begin
+        has_data = seen.state == StM;
+        rsp_op   = (op == SnpInv) ? SrspRspI : (op == SnpData) ? SrspRspS : SrspRspV;
+      end
+      if (result.reject != reject) begin
+        fail($sformatf(
+             "snoop %s on %h: reject %0d, expected %0d", op.name(), line, result.reject, reject));
+        return;
+      end
+      if (reject) begin
+        snoop_rejects++;
+        return;
+      end
+      if ((result.op != rsp_op) || (result.has_data != has_data) ||
+          (result.from_table != from_table) || (from_table && (result.table_idx != seen.wbt.idx))) begin
+        fail($sformatf(
+             "snoop %s on %h answered %s data %0d table %0d, expected %s data %0d table %0d",
+             op.name(),
+             line,
+             result.op.name(),
+             result.has_data,
+             result.from_table,
+             rsp_op.name(),
+             has_data,
+             from_table
+             ));
+      end
+      m = model(line);
+      if (has_data) begin
+        data_t data;
+        data = from_table ? table_data[result.table_idx] : result.data;
+        if (!m.explains(data, snoop_low, m.size())) begin
+          fail($sformatf("snoop data for %h matches no write order", line));
+        end
+        mem_write(line, data);
+      end
+
+      // the way changes in the cycle after S2
+      if (!seen.wbt.hit && !seen.trk.hit && (seen.state inside {StS, StE, StM}) &&
+          ((op == SnpInv) || ((op == SnpData) && (seen.state != StS)))) begin
+        if (!obs_last.valid || (obs_last.line != line) ||
+            (obs_last.new_state != ((op == SnpInv) ? StI : StS))) begin
+          fail($sformatf("snoop %s on %h left the way unchanged", op.name(), line));
+        end
+      end else if (obs_last.valid && (obs_last.line == line)) begin
+        fail($sformatf("snoop %s on %h changed a way it should not", op.name(), line));
+      end
+      snoops_done++;
+    endfunction
+
+    function void snoop_done();
+      line_model m;
+      m = model(snoop_line);
+      m.unhold(snoop_low);
+      m.fold();
+      snoop_open = 1'b0;
+    endfunction
+
+    function void check_flush(flush_result_t result, region_t region, int unsigned set);
+      bit remaining;
+      remaining = 1'b0;
+      for (int unsigned way = 0; way < Ways; way++) begin
+        shadow_way_t entry;
+        entry = way_of(set, way);
+        if ((entry.state inside {StS, StE, StM}) && (line_region(entry.line) == region)) begin
+          remaining = 1'b1;
+        end
+      end
+      if (result.evicted) begin
+        if (!obs_last.valid || (obs_last.new_state != StI) || (line_region(
+                obs_last.line
+            ) != region) || (set_of(
+                obs_last.line
+            ) != set)) begin
+          fail("flush step reports an eviction that no tag write shows");
+        end else if (result.dirty != (obs_last.old_state == StM)) begin
+          fail("flush step reports the wrong dirty flag");
+        end
+      end
+      if (result.more != remaining) begin
+        fail($sformatf("flush step more %0d, lines left %0d", result.more, remaining));
+      end
+      flush_open = 1'b0;
+      flushes_done++;
+    endfunction
+
+    // tag writes, one cycle after the decide stage
+    function void observe(tag_obs_t obs);
+      int unsigned set;
+      int unsigned way;
+      shadow_way_t old;
+      bit any_invalid;
+      int unsigned first_invalid;
+      bit evicts;
+      evict_kind_e kind;
+
+      obs_last.valid = 1'b0;
+      if (!obs.valid) begin
+        if (alloc_last.valid) begin
+          fail($sformatf("table entry for %h allocated without a tag write", alloc_last.line));
+        end
+        alloc_last.valid = 1'b0;
+        return;
+      end
+      set = set_of(obs.line);
+      way = int'(obs.way);
+      old = way_of(set, way);
+      any_invalid = 1'b0;
+      first_invalid = 0;
+      for (int w = Ways - 1; w >= 0; w--) begin
+        if (way_of(set, w).state == StI) begin
+          any_invalid   = 1'b1;
+          first_invalid = w;
+        end
+      end
+      evicts = 1'b0;
+
+      if ((old.state != StI) && (old.line != obs.line)) begin
+        // a new line takes the way
+        if (obs.state != StP) begin
+          fail($sformatf("way %0d of set %0d changes line without a reservation", way, set));
+        end
+        if (old.state == StP) begin
+          fail($sformatf("way %0d of set %0d replaced while reserved", way, set));
+        end
+        if (any_invalid) begin
+          fail($sformatf(
+               "valid way %0d of set %0d replaced while way %0d is invalid", way, set, first_invalid
+               ));
+        end
+        evicts = 1'b1;
+      end else if (old.state == StI) begin
+        if (obs.state == StP) begin
+          if (first_invalid != way) begin
+            fail($sformatf(
+                 "set %0d allocates invalid way %0d before way %0d", set, way, first_invalid));
+          end
+        end else if (obs.state != StI) begin
+          fail($sformatf("invalid way %0d of set %0d becomes %s", way, set, obs.state.name()));
+        end
+      end else begin
+        unique case (old.state)
+          StP:
+          if (!(obs.state inside {StE, StS, StM, StI})) begin
+            fail($sformatf("reserved way %0d of set %0d becomes %s", way, set, obs.state.name()));
+          end
+          StS:
+          if (!(obs.state inside {StP, StI})) begin
+            fail($sformatf("shared way %0d of set %0d becomes %s", way, set, obs.state.name()));
+          end
+          StE:
+          if (!(obs.state inside {StM, StS, StI})) begin
+            fail($sformatf("exclusive way %0d of set %0d becomes %s", way, set, obs.state.name()));
+          end
+          StM:
+          if (!(obs.state inside {StS, StI})) begin
+            fail($sformatf("modified way %0d of set %0d becomes %s", way, set, obs.state.name()));
+          end
+          default: ;
+        endcase
+        if ((obs.state == StI) && alloc_last.valid) begin
+          evicts = 1'b1;
+        end
+        if ((obs.state == StI) && !alloc_last.valid && (old.state == StM)) begin
+          // a dirty line leaves only through a snoop that takes its data or a table entry
+          evicts = 1'b0;
+        end
+      end
+
+      if (obs.state inside {StP, StE, StS, StM}) begin
+        for (int unsigned w = 0; w < Ways; w++) begin
+          if ((w != way) && (way_of(
+                  set, w
+              ).state != StI) && (way_of(
+                  set, w
+              ).line == obs.line)) begin
+            fail($sformatf("line %h in ways %0d and %0d of set %0d", obs.line, w, way, set));
+          end
+        end
+        if (obs.local_line != line_local(obs.line)) begin
+          fail($sformatf("line %h written with local bit %0d", obs.line, obs.local_line));
+        end
+      end
+
+      // an evicted line takes a table entry unless it is clean and local
+      if (evicts) begin
+        bit needs_entry;
+        needs_entry = (old.state == StM) || !old.local_line;
+        kind = old.local_line ? EvictHbm : (old.state == StM) ? EvictDirty : EvictClean;
+        if (needs_entry && !(alloc_last.valid && (alloc_last.line == old.line) &&
+                             (alloc_last.kind == kind))) begin
+          fail($sformatf(
+               "eviction of %h (%s) without its %s table entry",
+               old.line,
+               old.state.name(),
+               kind.name()
+               ));
+        end
+        if (!needs_entry && alloc_last.valid) begin
+          fail($sformatf("clean local line %h took a table entry", old.line));
+        end
+        if (old.state == StM) begin
+          victim_expected = 1'b1;
+          victim_line = old.line;
+          victim_idx = alloc_last.idx;
+        end
+        evictions++;
+      end else if (alloc_last.valid) begin
+        fail($sformatf("table entry for %h without an eviction", alloc_last.line));
+      end
+      alloc_last.valid = 1'b0;
+
+      obs_last = '{valid: 1'b1, line: obs.line, old_state: old.state, new_state: obs.state};
+      shadow[set*Ways+way] = '{line: obs.line, state: obs.state, local_line: obs.local_line};
+    endfunction
+
+    function void check_victim(victim_t victim);
+      line_model m;
+      if (!victim.valid) begin
+        if (victim_expected) begin
+          fail($sformatf("dirty victim %h sent no data", victim_line));
+        end
+        victim_expected = 1'b0;
+        return;
+      end
+      if (!victim_expected || (victim.idx != victim_idx)) begin
+        fail($sformatf("victim data for table entry %0d not expected", victim.idx));
+      end else begin
+        m = model(victim_line);
+        if (!m.explains(victim.data, m.answered, m.size())) begin
+          fail($sformatf("victim data of %h matches no write order", victim_line));
+        end
+      end
+      victim_expected = 1'b0;
+    endfunction
+
+    // sampled on every rising edge
+    function void sample ();
+      search_record_t record;
+
+      // results refer to decisions two cycles back, so they go first
+      if (vif.snp_result.valid) begin
+        if (!snoop_open) begin
+          fail("snoop result without a snoop");
+        end else begin
+          check_snoop(vif.snp_result, snoop_op, snoop_line);
+          snoop_done();
+        end
+      end
+      if (vif.flush_result.valid) begin
+        if (!flush_open) begin
+          fail("flush result without a flush step");
+        end else begin
+          check_flush(vif.flush_result, flush_region, flush_set);
+        end
+      end
+
+      // snoop and fill take turns while both wait, except a fill right behind its own set
+      if (check_alternation && vif.snp.valid && vif.fill.valid && (int'(set_of(
+              vif.fill.line
+          )) != last_take_set)) begin
+        contests += vif.snp_take || vif.fill_take;
+        if (vif.snp_take && (contest_winner == 1)) begin
+          fail("snoop taken twice in a row over a waiting fill");
+        end
+        if (vif.fill_take && (contest_winner == 2)) begin
+          fail("fill taken twice in a row over a waiting snoop");
+        end
+      end
+      contest_winner = vif.snp_take ? 1 : vif.fill_take ? 2 : contest_winner;
+      last_take_set = vif.snp_take ? int'(set_of(vif.snp.line)) :
+          vif.fill_take ? int'(set_of(vif.fill.line)) : -1;
+      if (vif.trk_search.valid && vif.trk_match.hit && (int'(vif.trk_match.count) > max_list)) begin
+        max_list = int'(vif.trk_match.count);
+      end
+
+      check_victim(vif.victim);
+      observe(vif.tag_obs);
+      if (vif.wbt_update.alloc) begin
+        alloc_last = '{
+            valid: 1'b1,
+            line: vif.wbt_update.line,
+            kind: vif.wbt_update.kind,
+            idx: vif.wbt_update.idx
+        };
+      end
+      record.valid = vif.trk_search.valid || vif.wbt_search.valid;
+      record.line = vif.trk_search.line;
+      record.trk = vif.trk_match;
+      record.wbt = vif.wbt_match;
+      record.state = state_of(vif.trk_search.line);
+      history[2'(cycle)] = record;
+    endfunction
+  endclass
+
+  // drivers and the tests
+
+  class env;
+    virtual tb_bank_if vif;
+    scoreboard sb;
+    int unsigned sets;
+    int unsigned bank;
+    op_item_t ops[$];
+    snoop_item_t snoops[$];
+    int unsigned rsp_stall_percent;
+    bit rsp_hold;
+    bit read_busy[ReadSlots];
+    bit write_busy[WriteBursts];
+    int unsigned ops_sent;
+    bit snoop_busy;
+    bit flush_busy;
+    line_t hot[$];
+    longint unsigned timeout;
+
+    function new(virtual tb_bank_if vif, int unsigned sets, int unsigned bank);
+      this.vif = vif;
+      this.sets = sets;
+      this.bank = bank;
+      sb = new(vif, sets, bank);
+      timeout = 400000;
+    endfunction
+
+    // odd tags fall in the next region but one
+    function line_t line_at(int unsigned set, int unsigned tag);
+      line_t line;
+      line = '0;
+      line[BankWidth-1:0] = bank_t'(bank);
+      line[BankWidth+:20] = 20'(set % sets + sets * tag);
+      line[RegionLsb-LineOffsetWidth+1] = tag[0];
+      return line;
+    endfunction
+
+    function void push_op(bit write, line_t line, int unsigned gap = 0, strb_t strb = '1);
+      op_item_t item;
+      item.write = write;
+      item.line  = line;
+      item.strb  = write ? strb : '0;
+      item.data  = random_data();
+      item.gap   = gap;
+      ops.push_back(item);
+    endfunction
+
+    function void push_snoop(snp_op_e op, line_t line, int unsigned gap = 0);
+      snoops.push_back('{op: op, line: line, gap: gap});
+    endfunction
+
+    // cluster operations in order, each after its gap
+    task automatic drive_ops();
+      vif.op_valid <= 1'b0;
+      @(negedge vif.clk);
+      forever begin
+        op_item_t item;
+        cl_op_t op;
+        int idx;
+        if (ops.size() == 0) begin
+          vif.op_valid <= 1'b0;
+          @(negedge vif.clk);
+          continue;
+        end
+        item = ops.pop_front();
+        if (item.gap != 0) begin
+          vif.op_valid <= 1'b0;
+          repeat (item.gap) @(negedge vif.clk);
+        end
+        idx = -1;
+        while (idx < 0) begin
+          for (int i = 0; i < ReadSlots; i++) begin
+            if (item.write ? !write_busy[i] : !read_busy[i]) begin
+              idx = i;
+              break;
+            end
+          end
+          if (idx < 0) begin
+            vif.op_valid <= 1'b0;
+            @(negedge vif.clk);
+          end
+        end
+        if (item.write) begin
+          write_busy[idx] = 1'b1;
+        end else begin
+          read_busy[idx] = 1'b1;
+        end
+        op.write = item.write;
+        op.line = item.line;
+        op.local_line = line_local(item.line);
+        op.idx = slot_t'(idx);
+        op.strb = item.strb;
+        op.data = item.data;
+        vif.op <= op;
+        vif.op_valid <= 1'b1;
+        do begin
+          @(posedge vif.clk);
+        end while (!vif.op_ready);
+        sb.accept(op);
+        ops_sent++;
+        @(negedge vif.clk);
+      end
+    endtask
+
+    task automatic drive_rsp();
+      forever begin
+        @(negedge vif.clk);
+        vif.rsp_ready <= !rsp_hold && ($urandom_range(99) >= rsp_stall_percent);
+        @(posedge vif.clk);
+        if (vif.rsp_valid && vif.rsp_ready) begin
+          sb.response(vif.rsp);
+          if (vif.rsp.write) begin
+            write_busy[vif.rsp.idx] = 1'b0;
+          end else begin
+            read_busy[vif.rsp.idx] = 1'b0;
+          end
+        end
+      end
+    endtask
+
+    task automatic monitor();
+      forever begin
+        @(posedge vif.clk);
+        if (vif.rst_n) begin
+          sb.sample();
+        end
+      end
+    endtask
+
+    // one snoop in flight, retried while rejected
+    task automatic drive_snoops();
+      snp_qidx_t qidx;
+      qidx = '0;
+      vif.snp <= '0;
+      forever begin
+        snoop_item_t item;
+        bit done;
+        @(negedge vif.clk);
+        if (snoops.size() == 0) begin
+          continue;
+        end
+        item = snoops.pop_front();
+        snoop_busy = 1'b1;
+        repeat (item.gap) @(negedge vif.clk);
+        done = 1'b0;
+        while (!done) begin
+          vif.snp <= '{valid: 1'b1, op: item.op, line: item.line, qidx: qidx};
+          do begin
+            @(posedge vif.clk);
+          end while (!vif.snp_take);
+          sb.snoop_taken(item.op, item.line);
+          @(negedge vif.clk);
+          vif.snp <= '0;
+          do begin
+            @(posedge vif.clk);
+          end while (!vif.snp_result.valid);
+          if (vif.snp_result.qidx != qidx) begin
+            fail("snoop result carries the wrong queue index");
+          end
+          done = !vif.snp_result.reject;
+          if (!done) begin
+            repeat ($urandom_range(4, 1)) @(negedge vif.clk);
+          end
+        end
+        qidx++;
+        snoop_busy = 1'b0;
+      end
+    endtask
+
+    task automatic flush(int unsigned set, region_t region);
+      flush_result_t result;
+      flush_busy = 1'b1;
+      do begin
+        @(negedge vif.clk);
+        vif.flush <= '{valid: 1'b1, set: 8'(set), region: region};
+        do begin
+          @(posedge vif.clk);
+        end while (!vif.flush_take);
+        sb.flush_taken(set, region);
+        @(negedge vif.clk);
+        vif.flush <= '0;
+        do begin
+          @(posedge vif.clk);
+        end while (!vif.flush_result.valid);
+        result = vif.flush_result;
+      end while (result.more);
+      flush_busy = 1'b0;
+    endtask
+
+    task automatic wait_idle(int unsigned settle = 120);
+      longint unsigned start;
+      start = cycle;
+      while ((ops.size() != 0) || (sb.open_ops() != 0) || (snoops.size() != 0) || snoop_busy ||
+             flush_busy || vif.op_valid) begin
+        @(posedge vif.clk);
+        if (cycle - start > timeout) begin
+          fail($sformatf("no progress: %0d operations open", sb.open_ops()));
+          return;
+        end
+      end
+      repeat (settle) @(posedge vif.clk);
+    endtask
+
+    // an operation waits at the port from the middle of the reset on
+    task automatic reset_bank(int unsigned cycles);
+      vif.rst_n <= 1'b0;
+      repeat (cycles) begin
+        @(posedge vif.clk);
+        if (vif.op_ready || vif.snp_take || vif.fill_take || vif.flush_take) begin
+          fail("bank takes an operation in reset");
+        end
+      end
+      push_op(1'b1, line_at(2, 7), 0);
+      @(negedge vif.clk);
+      vif.rst_n <= 1'b1;
+    endtask
+
+    // every line read once more must show exactly the last write
+    task automatic final_check();
+      line_t touched[$];
+      foreach (sb.lines[line]) begin
+        touched.push_back(line);
+      end
+      rsp_stall_percent = 0;
+      rsp_hold = 1'b0;
+      cfg_err_percent = 0;
+      cfg_hold_go = 1'b0;
+      cfg_fill_gate = 1'b1;
+      wait_idle();
+      foreach (touched[i]) begin
+        push_op(1'b0, touched[i], 1);
+      end
+      wait_idle();
+    endtask
+
+
+    task automatic test_smoke();
+      line_t a;
+      line_t b;
+      a = line_at(1, 1);
+      b = line_at(2, 1);
+      push_op(1'b0, a);
+      push_op(1'b1, a, 0, strb_t'(64'h00ff));
+      push_op(1'b0, a);
+      push_op(1'b1, b, 3);
+      push_op(1'b0, b, 0);
+      wait_idle();
+      push_op(1'b0, a);
+      push_op(1'b1, b, 0, strb_t'(64'hf0f0_0000));
+      push_op(1'b0, b, 0);
+      wait_idle();
+    endtask
+
+    // same-line operations 0, 1 and 2 cycles apart
+    task automatic test_gaps();
+      for (int unsigned gap = 0; gap < 3; gap++) begin
+        line_t line;
+        line = line_at(3, 10 + gap);
+        push_op(1'b1, line, 1, strb_t'(64'h0f));
+        wait_idle(5);
+        push_op(1'b1, line, 0, strb_t'(64'hf0));
+        push_op(1'b0, line, gap);
+        push_op(1'b1, line, gap, strb_t'(64'hff00));
+        push_op(1'b1, line, gap, strb_t'(64'h0ff0));
+        push_op(1'b0, line, gap);
+        wait_idle(5);
+      end
+
+      // a merged write against its fill, with the fill offered at each distance
+      for (int unsigned gap = 0; gap < 5; gap++) begin
+        line_t line;
+        line = line_at(4, 20 + gap);
+        cfg_fill_gate = 1'b0;
+        push_op(1'b0, line, 1);
+        repeat (cfg_go_max + 10) @(posedge vif.clk);
+        push_op(1'b1, line, 0, strb_t'(64'h3c));
+        while (ops.size() != 0) @(posedge vif.clk);
+        repeat (gap) @(negedge vif.clk);
+        cfg_fill_gate = 1'b1;
+        push_op(1'b0, line, gap);
+        wait_idle(5);
+      end
+
+      // a read behind a fill at each distance
+      for (int unsigned gap = 0; gap < 5; gap++) begin
+        line_t line;
+        line = line_at(5, 30 + gap);
+        cfg_fill_gate = 1'b0;
+        push_op(1'b1, line, 1, strb_t'(64'hff));
+        repeat (cfg_go_max + 10) @(posedge vif.clk);
+        @(negedge vif.clk);
+        cfg_fill_gate = 1'b1;
+        push_op(1'b0, line, gap);
+        push_op(1'b1, line, 0, strb_t'(64'hff00));
+        push_op(1'b0, line, 0);
+        wait_idle(5);
+      end
+    endtask
+
+    // back-to-back operations on one set
+    task automatic test_same_set();
+      line_t line[6];
+      foreach (line[i]) begin
+        line[i] = line_at(6, 40 + i);
+      end
+      foreach (line[i]) begin
+        push_op(1'(i % 2), line[i], 0, random_strb());
+      end
+      foreach (line[i]) begin
+        push_op(1'b1, line[i], 0, random_strb());
+      end
+      wait_idle(5);
+      for (int unsigned round = 0; round < 8; round++) begin
+        foreach (line[i]) begin
+          push_op(1'($urandom_range(1)), line[$urandom_range(5)], 0, random_strb());
+        end
+      end
+      wait_idle(5);
+    endtask
+
+    // four secondaries on one tracker while the response bus stalls
+    task automatic test_secondaries();
+      line_t line;
+      line_t others[4];
+      line = line_at(7, 50);
+      sb.watch_line = line;
+      foreach (others[i]) begin
+        others[i] = line_at(8 + i % 2, 60 + i);
+        push_op(1'b1, others[i], 0);
+      end
+      wait_idle(5);
+      cfg_hold_go = 1'b1;
+      push_op(1'b0, line, 1);
+      for (int unsigned i = 0; i < Secondaries; i++) begin
+        push_op(1'b0, line, 0);
+      end
+      push_op(1'b1, line, 0, strb_t'(64'h1));
+      push_op(1'b0, line, 0);
+      while (ops.size() != 0) @(posedge vif.clk);
+      rsp_hold = 1'b1;
+      repeat (20) @(posedge vif.clk);
+      cfg_hold_go = 1'b0;
+      for (int unsigned round = 0; round < 6; round++) begin
+        foreach (others[i]) begin
+          push_op(1'b0, others[i], 0);
+        end
+      end
+      repeat (cfg_go_max + 60) @(posedge vif.clk);
+      rsp_hold = 1'b0;
+      wait_idle(5);
+      if (sb.max_list != ListDepth) begin
+        fail($sformatf("longest list seen %0d", sb.max_list));
+      end
+      // one line answers in the order the bank took its requests
+      if ((sb.watch_accepted.size() != 7) || (sb.watch_answered != sb.watch_accepted)) begin
+        fail($sformatf(
+             "line %h took %0d requests and answered %0d, or out of order",
+             line,
+             sb.watch_accepted.size(),
+             sb.watch_answered.size()
+             ));
+      end
+      sb.watch_line = '1;
+    endtask
+
+    // a fill and snoops meeting in one bank
+    task automatic test_fill_snoop();
+      line_t cached [4];
+      line_t missing[4];
+      foreach (cached[i]) begin
+        cached[i]  = line_at(9, 70 + i);
+        missing[i] = line_at(10 + i % 2, 80 + i);
+        push_op(1'b1, cached[i], 0);
+      end
+      wait_idle(5);
+      cfg_fill_gate = 1'b0;
+      foreach (missing[i]) begin
+        push_op(1'(i % 2), missing[i], 0);
+      end
+      repeat (cfg_go_max + 10) @(posedge vif.clk);
+      @(negedge vif.clk);
+      sb.check_alternation = 1'b1;
+      cfg_fill_gate = 1'b1;
+      push_snoop(SnpData, cached[0]);
+      push_snoop(SnpProbe, cached[1]);
+      push_snoop(SnpInv, cached[2]);
+      push_snoop(SnpData, cached[3]);
+      wait_idle(5);
+      sb.check_alternation = 1'b0;
+      if (sb.contests == 0) begin
+        fail("no fill met a snoop in S0");
+      end
+
+      // a snoop on the line being filled waits for the fill
+      cfg_fill_gate = 1'b0;
+      push_op(1'b1, missing[0], 1);
+      repeat (cfg_go_max + 10) @(posedge vif.clk);
+      push_snoop(SnpInv, missing[0]);
+      repeat (12) @(posedge vif.clk);
+      cfg_fill_gate = 1'b1;
+      wait_idle(5);
+      push_op(1'b0, missing[0], 1);
+      wait_idle(5);
+    endtask
+
+    task automatic test_snoop_rules();
+      line_t dirty;
+      line_t clean;
+      line_t fill_set[Ways];
+      dirty = line_at(11, 90);
+      clean = line_at(11, 91);
+      push_op(1'b1, dirty, 0);
+      push_op(1'b0, clean, 0);
+      wait_idle(5);
+
+      // every cached state against every snoop
+      push_snoop(SnpProbe, dirty);
+      push_snoop(SnpProbe, clean);
+      push_snoop(SnpData, dirty);
+      push_snoop(SnpData, clean);
+      push_snoop(SnpInv, dirty);
+      push_snoop(SnpInv, clean);
+      push_snoop(SnpInv, line_at(11, 92));
+      wait_idle(5);
+
+      // a dirty line moving into the table with its data late
+      cfg_victim_hold_max = 12;
+      push_op(1'b1, dirty, 0);
+      push_op(1'b1, clean, 0);
+      wait_idle(5);
+      foreach (fill_set[i]) begin
+        fill_set[i] = line_at(11, 100 + i);
+        push_op(1'b0, fill_set[i], 0);
+      end
+      for (int unsigned i = 0; i < 24; i++) begin
+        push_snoop((i % 3 == 0) ? SnpProbe : SnpInv, (i % 2 == 0) ? dirty : clean);
+      end
+      wait_idle(5);
+      cfg_victim_hold_max = 4;
+
+      // trackers before and after their GO
+      cfg_hold_go = 1'b1;
+      push_op(1'b0, dirty, 0);
+      repeat (10) @(posedge vif.clk);
+      push_snoop(SnpInv, dirty);
+      repeat (20) @(posedge vif.clk);
+      cfg_hold_go   = 1'b0;
+      cfg_fill_gate = 1'b0;
+      repeat (cfg_go_max + 5) @(posedge vif.clk);
+      push_snoop(SnpData, dirty);
+      repeat (15) @(posedge vif.clk);
+      cfg_fill_gate = 1'b1;
+      wait_idle(5);
+    endtask
+
+    // every way of one set reserved
+    task automatic test_all_pending();
+      cfg_hold_go = 1'b1;
+      for (int unsigned i = 0; i < Ways + 2; i++) begin
+        push_op(1'(i % 2), line_at(12, 120 + i), 0);
+      end
+      push_op(1'b1, line_at(12, 120 + Ways), 0, strb_t'(64'hff));
+      push_op(1'b0, line_at(12, 120 + Ways), 0);
+      while (ops.size() != 0) @(posedge vif.clk);
+      repeat (40) @(posedge vif.clk);
+      // sixteen reserved ways, and the two later misses held back
+      for (int unsigned way = 0; way < Ways; way++) begin
+        if (sb.way_of(12, way).state != StP) begin
+          fail($sformatf("way %0d of the full set is %s", way, sb.way_of(12, way).state.name()));
+        end
+      end
+      if (sb.open_ops() != Ways + 4) begin
+        fail($sformatf("%0d operations open on the full set", sb.open_ops()));
+      end
+      cfg_hold_go = 1'b0;
+      wait_idle(5);
+    endtask
+
+    task automatic test_flush();
+      region_t region;
+      int unsigned set;
+      set = 13;
+      region = line_region(line_at(set, 0));
+      for (int unsigned i = 0; i < 12; i++) begin
+        push_op(i % 3 == 0, line_at(set, i), 0);
+      end
+      wait_idle(5);
+      flush(set, region);
+      flush(set, region + 1'b1);
+      flush(set, line_region(line_at(set, 1)));
+      for (int unsigned i = 0; i < 6; i++) begin
+        push_op(1'b0, line_at(set, i), 0);
+      end
+      wait_idle(5);
+      cfg_entries = 2;
+      cfg_victim_hold_max = 10;
+      for (int unsigned i = 0; i < 12; i++) begin
+        push_op(1'b1, line_at(set, 20 + i), 0);
+      end
+      wait_idle(5);
+      flush(set, line_region(line_at(set, 20)));
+      cfg_entries = TableEntries;
+      cfg_victim_hold_max = 4;
+      wait_idle(5);
+    endtask
+
+    task automatic test_errors();
+      line_t line[6];
+      foreach (line[i]) begin
+        line[i] = line_at(14, 140 + i);
+      end
+      cfg_err_percent = 100;
+      foreach (line[i]) begin
+        push_op(1'(i % 2), line[i], 0, random_strb());
+        push_op(1'b0, line[i], 0);
+      end
+      wait_idle(5);
+      cfg_err_percent = 0;
+      foreach (line[i]) begin
+        push_op(1'b0, line[i], 0);
+        push_op(1'b1, line[i], 0, random_strb());
+      end
+      wait_idle(5);
+      if (sb.errs_seen < 12) begin
+        fail($sformatf("only %0d error responses", sb.errs_seen));
+      end
+    endtask
+
+    task automatic random_traffic(int unsigned count, int unsigned hot_lines,
+                                  int unsigned hot_sets);
+      hot.delete();
+      for (int unsigned i = 0; i < hot_lines; i++) begin
+        hot.push_back(line_at(i % hot_sets, 200 + i));
+      end
+      for (int unsigned i = 0; i < count; i++) begin
+        line_t line;
+        line = hot[$urandom_range(hot.size()-1)];
+        push_op($urandom_range(2) == 0, line, ($urandom_range(3) == 0) ? $urandom_range(3) : 0,
+                random_strb());
+        if ($urandom_range(99) < 4) begin
+          push_snoop(snp_op_e'($urandom_range(2)), hot[$urandom_range(hot.size()-1)],
+                     $urandom_range(5));
+        end
+        while (ops.size() > 8) @(posedge vif.clk);
+        if ($urandom_range(999) < 3 && !flush_busy) begin
+          flush_busy = 1'b1;
+          fork
+            flush($urandom_range(hot_sets - 1), line_region(line));
+          join_none
+        end
+      end
+    endtask
+
+    // same-line operations back to back while spares come and go
+    task automatic test_order();
+      line_t line[6];
+      foreach (line[i]) begin
+        line[i] = line_at(15, 300 + i);
+      end
+      cfg_trackers = 8;
+      cfg_entries = 3;
+      cfg_spare_gap_percent = 50;
+      cfg_victim_hold_max = 8;
+      rsp_stall_percent = 20;
+      for (int unsigned i = 0; i < 1500; i++) begin
+        line_t target;
+        target = line[$urandom_range(5)];
+        push_op(1'b1, target, 0, random_strb());
+        push_op(1'($urandom_range(1)), target, $urandom_range(1), random_strb());
+        if ($urandom_range(3) == 0) begin
+          push_op(1'b0, line_at(15, 400 + $urandom_range(40)), 0);
+        end
+        while (ops.size() > 8) @(posedge vif.clk);
+      end
+      wait_idle();
+      cfg_trackers = Trackers;
+      cfg_entries = TableEntries;
+      cfg_spare_gap_percent = 0;
+      cfg_victim_hold_max = 4;
+    endtask
+
+    // read hits on rotating sets, with the response bus always ready
+    task automatic test_hit_rate();
+      int unsigned count;
+      longint unsigned start;
+      real rate;
+      count = 2000;
+      for (int unsigned set = 0; set < sets; set++) begin
+        push_op(1'b1, line_at(set, 500), 0);
+        push_op(1'b0, line_at(set, 501), 0);
+      end
+      wait_idle(5);
+      for (int unsigned i = 0; i < count; i++) begin
+        push_op(1'b0, line_at(i % sets, 500 + (i / sets) % 2), 0);
+      end
+      while (sb.reads_done == 0 || ops.size() == count) @(posedge vif.clk);
+      start = cycle;
+      begin
+        int unsigned done_before;
+        done_before = sb.reads_done;
+        while (sb.reads_done < done_before + count - 1) @(posedge vif.clk);
+      end
+      rate = real'(count - 1) / real'(cycle - start);
+      $display("MEASURE bank_read_hits %0.3f TARGET 0.950 %s", rate,
+               (rate >= 0.95) ? "PASS" : "FAIL");
+      if (rate < 0.95) begin
+        fail("read hits below one per cycle");
+      end
+      wait_idle(5);
+    endtask
+
+    task automatic test_random();
+      cfg_trackers = 12;
+      cfg_entries = 8;
+      cfg_spare_gap_percent = 10;
+      cfg_err_percent = 2;
+      cfg_offer_skip_percent = 20;
+      cfg_victim_hold_max = 6;
+      rsp_stall_percent = 30;
+      random_traffic(3000, 40, 2);
+      wait_idle();
+      cfg_trackers = Trackers;
+      cfg_entries = TableEntries;
+      cfg_spare_gap_percent = 0;
+      cfg_err_percent = 0;
+      cfg_offer_skip_percent = 0;
+      rsp_stall_percent = 60;
+      random_traffic(2000, 24, 3);
+      wait_idle();
+    endtask
+
+    task automatic test_reset();
+      rsp_stall_percent = 20;
+      random_traffic(300, 20, 2);
+      repeat (5) @(posedge vif.clk);
+      ops.delete();
+      snoops.delete();
+      while (snoop_busy || flush_busy) @(posedge vif.clk);
+      reset_bank(3);
+
+      // open operations are lost with the bank, but the one being offered stays
+      foreach (read_busy[i]) begin
+        if (sb.reads[i].valid) begin
+          read_busy[i] = 1'b0;
+        end
+      end
+      foreach (write_busy[i]) begin
+        if (sb.writes[i].valid) begin
+          write_busy[i] = 1'b0;
+        end
+      end
+      sb.reset_state();
+
+      // the bank takes nothing until its sets are walked
+      begin
+        int unsigned walk;
+        walk = 0;
+        while (!vif.init_done) begin
+          if (vif.op_ready || vif.snp_take || vif.fill_take || vif.flush_take) begin
+            fail("bank takes an operation before its init walk ends");
+          end
+          @(posedge vif.clk);
+          walk++;
+        end
+        if (walk < sets) begin
+          fail($sformatf("init walk took %0d cycles for %0d sets", walk, sets));
+        end
+      end
+      random_traffic(300, 20, 2);
+      wait_idle();
+    endtask
+
+    task automatic run(string name);
+      vif.rsp_ready <= 1'b0;
+      vif.snp <= '0;
+      vif.flush <= '0;
+      vif.op_valid <= 1'b0;
+      fork
+        drive_ops();
+        drive_rsp();
+        monitor();
+        drive_snoops();
+      join_none
+      // an operation offered in the first cycle after reset waits for the init walk
+      push_op(1'b0, line_at(0, 1), 0);
+      wait (vif.init_done);
+      wait_idle(5);
+      fork
+        begin
+          case (name)
+            "smoke": test_smoke();
+            "gaps": test_gaps();
+            "same_set": test_same_set();
+            "secondaries": test_secondaries();
+            "fill_snoop": test_fill_snoop();
+            "snoop_rules": test_snoop_rules();
+            "all_pending": test_all_pending();
+            "flush": test_flush();
+            "errors": test_errors();
+            "order": test_order();
+            "hit_rate": test_hit_rate();
+            "random": test_random();
+            "reset": test_reset();
+            default: fail($sformatf("unknown test %s", name));
+          endcase
+          final_check();
+        end
+        begin
+          repeat (int'(timeout)) @(posedge vif.clk);
+          fail("watchdog");
+        end
+      join_any
+      disable fork;
+      $display(
+          "reads %0d writes %0d errors %0d snoops %0d rejected %0d evictions %0d flush steps %0d",
+          sb.reads_done, sb.writes_done, sb.errs_seen, sb.snoops_done, sb.snoop_rejects,
+          sb.evictions, sb.flushes_done);
+      if (errors == 0) begin
+        $display("TEST %s PASSED", name);
+      end else begin
+        $display("TEST %s FAILED (%0d errors)", name, errors);
+        $error("test failed");
+      end
+    endtask
+  endclass
+
+endpackage
