@@ -6,7 +6,7 @@ SIM_VERSION_CMD := poppy --version
 SIM_RUN := poppy sim --error-exit 1 {defines} -Irtl -Idv/tb {files} --top {top} --seed {seed} {plusargs}
 
 # random start state of every flop of the named module
-SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module chc_dcc
+SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {module}
 
 ELAB_VERSION_CMD := gatesyn --version
 ELAB_RUN = gatesyn lint --top chc_dcc --rules chip --no-latches --portable \
@@ -14,6 +14,18 @@ ELAB_RUN = gatesyn lint --top chc_dcc --rules chip --no-latches --portable \
   --ours rtl/macro_models/fakeregfile_64x64.v \
   --ours rtl/macro_models/fakeregfile_128x64.v \
   -Irtl $(1) $(RTL_FILES)
+
+# $(1) is the output folder; the SYNTH_ settings come from the Makefile
+SYNTH_RUN = gatesyn --run-record $(1)/run.json tools/synth.tcl \
+  -top $(SYNTH_TOP) -out $(1) -sdc $(SYNTH_SDC) -reset $(SYNTH_RESET) -threads $(JOBS) \
+  -include rtl $(addprefix -param ,$(SYNTH_PARAMS)) \
+  $(addprefix -lib ,$(SYNTH_LIBS)) $(addprefix -lef ,$(SYNTH_LEFS)) -rc $(SYNTH_RC) \
+  $(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)') \
+  $(RTL_FILES)
+
+# reads the reports of SYNTH_RUN, writes summary.txt and checks the macro counts
+SYNTH_CHECK = python3 tools/synth_summary.py --reports $(1)/reports --summary $(1)/summary.txt \
+  --expect $(SYNTH_MACROS)
 
 TOOLS_NEEDED := poppy gatesyn verilator slang python3
 
