@@ -49,3 +49,27 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# full-size instance for synthesis and timing
+ASAP7 ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_TOP := chc_dcc
+SYNTH_PARAMS := Sets=256
+SYNTH_SDC := syn/chc_dcc.sdc
+SYNTH_RESET := rst_ni
+SYNTH_LIBS := $(addprefix $(ASAP7)/lib/NLDM/asap7sc7p5t_, AO_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz) \
+  $(foreach size,32x46 64x64 128x64,$(ASAP7)/lib/NLDM/fakeregfile_$(size).lib)
+SYNTH_LEFS := $(ASAP7)/lef/asap7_tech_1x_201209.lef $(ASAP7)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+  $(foreach size,32x46 64x64 128x64,$(ASAP7)/lef/fakeregfile_$(size).lef)
+SYNTH_RC := $(ASAP7)/setRC.tcl
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+# tag, data, fill buffer, table data and read return buffer arrays, plus the bank response queues
+SYNTH_MACROS := fakeregfile_128x64=1104 fakeregfile_64x64=16 fakeregfile_32x46=52
+
+.PHONY: synth
+synth: | $(BUILD)
+	@mkdir -p $(BUILD)/synth
+	@$(call SYNTH_RUN,$(BUILD)/synth) > $(BUILD)/synth/synth.log 2>&1 || \
+	  { tail -40 $(BUILD)/synth/synth.log; echo "synth: synthesis failed"; exit 1; }
+	@$(call SYNTH_CHECK,$(BUILD)/synth)
