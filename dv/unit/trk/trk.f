@@ -1,0 +1,14 @@
+../../../rtl/chc_pkg.sv
+../../../rtl/chc_ram_1r1w.sv
+../../../rtl/chc_rr_arb.sv
+../../../rtl/chc_mshr_pool.sv
+../../../rtl/chc_mshr_pick.sv
+../../../rtl/chc_mshr.sv
+../../../rtl/chc_wbt_outq.sv
+../../../rtl/chc_wbt.sv
+../../../rtl/macro_models/fakeregfile_32x46.v
+../../../rtl/macro_models/fakeregfile_64x64.v
+../../../rtl/macro_models/fakeregfile_128x64.v
+trk_if.sv
+trk_tb_pkg.sv
+tb_trk.sv
