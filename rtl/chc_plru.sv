@@ -57,11 +57,9 @@ module chc_plru
     end
   end
 
-  logic inputs_known;
-
-  assign inputs_known = !$isunknown({state_i, eligible_i});
-
-  `CHC_ASSERT(VictimEligible, inputs_known && victim_valid_o |-> eligible_i[victim_way_o])
-  `CHC_ASSERT(VictimWhenAnyEligible, inputs_known |-> ((eligible_i != '0) == victim_valid_o))
+  `CHC_ASSERT(VictimEligible,
+              !$isunknown({state_i, eligible_i}) && victim_valid_o |-> eligible_i[victim_way_o])
+  `CHC_ASSERT(VictimWhenAnyEligible,
+              !$isunknown({state_i, eligible_i}) |-> ((eligible_i != '0) == victim_valid_o))
 
 endmodule

@@ -56,7 +56,6 @@ module chc_ram_1r1w #(
   end else begin : g_macros
     logic [PaddedWidth-1:0] wr_data_padded;
     logic [Rows-1:0][PaddedWidth-1:0] rd_data_rows;
-    logic [RowWidth-1:0] rd_row_q;
     logic [PaddedWidth-1:0] rd_data_padded;
 
     assign wr_data_padded = PaddedWidth'(wr_data_i);
@@ -120,6 +119,8 @@ module chc_ram_1r1w #(
 
     // row select follows the registered read address
     if (Rows > 1) begin : g_row_sel
+      logic [RowWidth-1:0] rd_row_q;
+
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           rd_row_q <= '0;
@@ -127,11 +128,11 @@ module chc_ram_1r1w #(
           rd_row_q <= rd_addr_i[AddrWidth-1:MacroAddrWidth];
         end
       end
-    end else begin : g_row_zero
-      assign rd_row_q = '0;
-    end
 
-    assign rd_data_padded = rd_data_rows[rd_row_q];
+      assign rd_data_padded = rd_data_rows[rd_row_q];
+    end else begin : g_row_only
+      assign rd_data_padded = rd_data_rows[0];
+    end
     assign rd_data_o = rd_data_padded[Width-1:0];
   end
 

@@ -6,3 +6,15 @@ lint_off -rule UNUSEDSIGNAL -file "*/macro_models/*"
 
 // chc_pkg holds the product's constants; each build uses only some of them
 lint_off -rule UNUSEDPARAM -file "*/chc_pkg.sv"
+
+// the package's line helpers each select one field of a line address
+lint_off -rule UNUSEDSIGNAL -file "*/chc_pkg.sv"
+
+// a macro column wider than the word leaves its top bits unread
+lint_off -rule UNUSEDSIGNAL -file "*/chc_ram_1r1w.sv" -match "*rd_data_padded*"
+
+// tag writes are an observation point for the testbench's state checker
+lint_off -rule UNUSEDSIGNAL -file "*/chc_dcc.sv" -match "*tag_obs*"
+
+// the assertion macros disable their checks on the asynchronous reset
+lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
