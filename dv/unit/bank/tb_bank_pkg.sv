@@ -754,6 +754,76 @@ package tb_bank_pkg;
     endfunction
   endclass
 
+  // tree pseudo-LRU of one set
+  // a node is read only after a touch has written it, so the direction a bit stands for is free
+
+  class plru_model;
+    bit toward_upper[Ways-1];
+    bit known[Ways-1];
+    int unsigned recent[$];
+
+    function void touch(int unsigned way);
+      int unsigned node;
+      bit upper;
+      node = 0;
+      for (int level = WayWidth - 1; level >= 0; level--) begin
+        upper = way[level];
+        toward_upper[node] = !upper;
+        known[node] = 1'b1;
+        node = 2 * node + 1 + upper;
+      end
+      foreach (recent[i]) begin
+        if (recent[i] == way) begin
+          recent.delete(i);
+          break;
+        end
+      end
+      recent.push_front(way);
+    endfunction
+
+    // decided is low when a node never touched picks the side
+    function int unsigned victim(logic [Ways-1:0] eligible, output bit decided);
+      int unsigned node;
+      int unsigned first;
+      int unsigned span;
+      bit lower_ok;
+      bit upper_ok;
+      bit upper;
+      node = 0;
+      first = 0;
+      span = Ways;
+      decided = 1'b1;
+      for (int level = 0; level < WayWidth; level++) begin
+        span = span / 2;
+        lower_ok = 1'b0;
+        upper_ok = 1'b0;
+        for (int unsigned way = first; way < first + span; way++) begin
+          lower_ok |= eligible[way];
+          upper_ok |= eligible[way+span];
+        end
+        if (lower_ok && upper_ok) begin
+          decided &= known[node];
+          upper = toward_upper[node];
+        end else begin
+          upper = upper_ok;
+        end
+        node  = 2 * node + 1 + upper;
+        first = first + (upper ? span : 0);
+      end
+      return first;
+    endfunction
+
+    // a victim has a more recent touch in each of the four sibling subtrees on its path
+    function bit recently_touched(int unsigned way);
+      for (int unsigned i = 0; (i < WayWidth) && (i < recent.size()); i++) begin
+        if (recent[i] == way) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+  endclass
+
   // drivers and the tests
 
   class env;
@@ -772,6 +842,7 @@ package tb_bank_pkg;
     bit flush_busy;
     line_t hot[$];
     longint unsigned timeout;
+    int unsigned plru_checks;
 
     function new(virtual tb_bank_if vif, int unsigned sets, int unsigned bank);
       this.vif = vif;
@@ -1385,6 +1456,221 @@ package tb_bank_pkg;
       wait_idle();
     endtask
 
+    function int way_holding(line_t line);
+      int unsigned set;
+      set = sb.set_of(line);
+      for (int unsigned way = 0; way < Ways; way++) begin
+        if ((sb.way_of(set, way).state != StI) && (sb.way_of(set, way).line == line)) begin
+          return way;
+        end
+      end
+      return -1;
+    endfunction
+
+    task automatic settle_line(line_t line);
+      wait_idle(5);
+      while (sb.state_of(line) == StP) @(posedge vif.clk);
+    endtask
+
+    task automatic wait_open(int unsigned open);
+      while ((ops.size() != 0) || vif.op_valid || (sb.open_ops() > open)) @(posedge vif.clk);
+      repeat (5) @(posedge vif.clk);
+    endtask
+
+    task automatic wait_snoops();
+      while ((snoops.size() != 0) || snoop_busy) @(posedge vif.clk);
+      repeat (5) @(posedge vif.clk);
+    endtask
+
+    function logic [Ways-1:0] unreserved(int unsigned set);
+      logic [Ways-1:0] eligible;
+      for (int unsigned way = 0; way < Ways; way++) begin
+        eligible[way] = sb.way_of(set, way).state != StP;
+      end
+      return eligible;
+    endfunction
+
+    function line_t model_victim(plru_model plru, int unsigned set);
+      bit decided;
+      return sb.way_of(set, plru.victim(unreserved(set), decided)).line;
+    endfunction
+
+    function line_t pick_resident(int unsigned set);
+      int unsigned way;
+      line_state_e state;
+      do begin
+        way   = $urandom_range(Ways - 1);
+        state = sb.way_of(set, way).state;
+      end while (!(state inside {StS, StE, StM}));
+      return sb.way_of(set, way).line;
+    endfunction
+
+    // with operations held open, a write to a shared line would open one more
+    task automatic plru_hit(plru_model plru, line_t line, int unsigned open = 0);
+      int way;
+      bit write;
+      way = way_holding(line);
+      if (way < 0) begin
+        fail($sformatf("line %h is not cached for a hit", line));
+        return;
+      end
+      write = $urandom_range(1) && ((open == 0) || (sb.state_of(line) != StS));
+      push_op(write, line, 0, random_strb());
+      if (open == 0) begin
+        settle_line(line);
+      end else begin
+        wait_open(open);
+      end
+      plru.touch(way);
+    endtask
+
+    task automatic plru_miss(plru_model plru, line_t line, bit settle);
+      int unsigned set;
+      logic [Ways-1:0] eligible;
+      bit full;
+      bit decided;
+      int unsigned expected;
+      int way;
+      set  = sb.set_of(line);
+      full = 1'b1;
+      for (int unsigned w = 0; w < Ways; w++) begin
+        full &= sb.way_of(set, w).state != StI;
+      end
+      eligible = unreserved(set);
+      expected = plru.victim(eligible, decided);
+
+      push_op(1'($urandom_range(1)), line, 0, random_strb());
+      while (way_holding(line) < 0) @(posedge vif.clk);
+      way = way_holding(line);
+
+      if (full && decided) begin
+        plru_checks++;
+        if (way != int'(expected)) begin
+          fail($sformatf(
+               "miss on %h in set %0d took way %0d, expected way %0d (eligible %h)",
+               line,
+               set,
+               way,
+               expected,
+               eligible
+               ));
+        end
+        if ((eligible == '1) && plru.recently_touched(way)) begin
+          fail($sformatf("miss on %h evicted way %0d, one of the last four touched", line, way));
+        end
+      end
+      plru.touch(way);
+      if (settle) begin
+        settle_line(line);
+      end
+    endtask
+
+    task automatic plru_rounds(plru_model plru, int unsigned set, ref int unsigned tag,
+                               input int unsigned rounds);
+      for (int unsigned round = 0; round < rounds; round++) begin
+        int unsigned hits;
+        hits = $urandom_range(3);
+        repeat (hits) begin
+          plru_hit(plru, sb.way_of(set, $urandom_range(Ways - 1)).line);
+        end
+        plru_miss(plru, line_at(set, tag), 1'b1);
+        tag++;
+      end
+    endtask
+
+    // victims of one set against the tree model
+    task automatic test_plru_victim();
+      plru_model plru;
+      int unsigned set;
+      int unsigned tag;
+      int unsigned order[Ways];
+      line_t held[$];
+      set  = 5;
+      tag  = 600;
+      plru = new();
+
+      // fill the set
+      for (int unsigned i = 0; i < Ways; i++) begin
+        plru_miss(plru, line_at(set, tag), 1'b1);
+        tag++;
+      end
+
+      // every way hit once in a random order, so every node is known
+      foreach (order[i]) begin
+        order[i] = i;
+      end
+      for (int unsigned i = Ways - 1; i > 0; i--) begin
+        int unsigned j;
+        int unsigned swap;
+        j = $urandom_range(i);
+        swap = order[i];
+        order[i] = order[j];
+        order[j] = swap;
+      end
+      foreach (order[i]) begin
+        plru_hit(plru, sb.way_of(set, order[i]).line);
+      end
+
+      plru_rounds(plru, set, tag, 24);
+
+      // an upgrade, misses and a refilled invalid way while GO is held
+      cfg_hold_go = 1'b1;
+      for (int unsigned pass = 0; pass < 2; pass++) begin
+        line_t line;
+
+        // the ways taken are the current victims, so a missed touch always moves the next one
+        // a snoop may or may not touch its way, but the next access touches the same way
+        line = model_victim(plru, set);
+        if (sb.state_of(line) != StS) begin
+          push_snoop(SnpData, line);
+          wait_snoops();
+        end
+        push_op(1'b1, line, 0, random_strb());
+        while (sb.state_of(line) != StP) @(posedge vif.clk);
+        plru.touch(way_holding(line));
+        held.push_back(line);
+        repeat (4) @(posedge vif.clk);
+        plru_miss(plru, line_at(set, tag), 1'b0);
+        held.push_back(line_at(set, tag));
+        tag++;
+        repeat (4) @(posedge vif.clk);
+
+        line = model_victim(plru, set);
+        push_snoop(SnpInv, line);
+        wait_snoops();
+        plru_miss(plru, line_at(set, tag), 1'b0);
+        held.push_back(line_at(set, tag));
+        tag++;
+        repeat (4) @(posedge vif.clk);
+        plru_hit(plru, pick_resident(set), held.size());
+        plru_miss(plru, line_at(set, tag), 1'b0);
+        held.push_back(line_at(set, tag));
+        tag++;
+        repeat (4) @(posedge vif.clk);
+      end
+      cfg_hold_go = 1'b0;
+
+      // fills come back in tracker order, and each one touches its way
+      while (held.size() != 0) begin
+        @(posedge vif.clk);
+        if (vif.tag_obs.valid && (vif.tag_obs.state inside {StS, StE, StM})) begin
+          foreach (held[i]) begin
+            if (held[i] == vif.tag_obs.line) begin
+              plru.touch(int'(vif.tag_obs.way));
+              held.delete(i);
+              break;
+            end
+          end
+        end
+      end
+      wait_idle(5);
+
+      plru_rounds(plru, set, tag, 16);
+      if (plru_checks < 40) begin
+        fail($sformatf("only %0d victims checked", plru_checks));
+      end
+    endtask
+
     task automatic test_reset();
       rsp_stall_percent = 20;
       random_traffic(300, 20, 2);
@@ -1457,6 +1743,7 @@ package tb_bank_pkg;
             "hit_rate": test_hit_rate();
             "random": test_random();
             "reset": test_reset();
+            "plru_victim": test_plru_victim();
             default: fail($sformatf("unknown test %s", name));
           endcase
           final_check();
