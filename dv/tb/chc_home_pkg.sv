@@ -1,0 +1,24 @@
+`ifndef CHC_SETS
+`define CHC_SETS 256
+`endif
+
+package chc_home_pkg;
+
+  import chc_pkg::*;
+
+  `include "home_cfg.svh"
+  `include "home_mem.svh"
+  `include "home_observer.svh"
+  `include "home_txn.svh"
+  `include "home_link.svh"
+  `include "home_core.svh"
+  `include "home_hbm.svh"
+  `include "home_tests.svh"
+
+  // checkers report through the home when there is one
+  function automatic void tb_error(string msg);
+    if (chc_home::current != null) chc_home::current.report_error(msg);
+    else $error("%s", msg);
+  endfunction
+
+endpackage
