@@ -1,0 +1,47 @@
+// cluster traffic on request of the home's own tests
+class chc_env_cluster extends chc_cluster_api;
+  chc_env env;
+  int unsigned streams[Devices];
+
+  function new(chc_env env);
+    this.env = env;
+  endfunction
+
+  virtual task read_line(int inst, addr_t addr, output data_t data, output bit err);
+    chc_axi_txn t = env.line_txn(0, addr, axi_id_t'($urandom_range(AxiIds - 1)));
+    t.lenient = 1;
+    env.agent[inst].submit(t);
+    env.agent[inst].wait_done(t);
+    data = t.lost ? '0 : t.rdata[0];
+    err  = t.lost || t.resp_seen[0] != RespOkay;
+  endtask
+
+  virtual task write_line(int inst, addr_t addr, data_t data, strb_t strb, output bit err);
+    chc_axi_txn t = env.line_txn(1, addr, axi_id_t'($urandom_range(AxiIds - 1)));
+    t.data[0] = data;
+    t.strb[0] = strb;
+    t.lenient = 1;
+    env.agent[inst].submit(t);
+    env.agent[inst].wait_done(t);
+    err = t.lost || t.resp_seen[0] != RespOkay;
+  endtask
+
+  virtual task start_traffic(int inst, addr_t lines[$], int unsigned ops);
+    chc_stream_cfg cfg = new;
+    foreach (lines[i]) cfg.blocks.push_back({lines[i][AddrWidth-1:LineOffsetWidth], 6'b0});
+    cfg.block_bytes = 64;
+    cfg.txns = ops;
+    streams[inst]++;
+    fork
+      begin
+        env.run_stream(inst, cfg);
+        streams[inst]--;
+      end
+    join_none
+  endtask
+
+  virtual task wait_traffic(int inst);
+    while (streams[inst] != 0 || !env.agent[inst].idle()) @(posedge env.axi[0].clk_i);
+  endtask
+
+endclass
