@@ -30,27 +30,27 @@ module chc_bank_rspq
     logic [ListCountWidth-1:0] count;
     list_req_t [ListDepth-1:0] list;
     logic err;
-    data_t data;
   } entry_t;
 
   entry_t push_entry;
   entry_t head;
+  data_t head_data;
   logic fifo_full;
   logic fifo_valid;
   logic [CountWidth-1:0] fifo_count;
+  logic data_full;
+  logic data_valid;
+  logic [CountWidth-1:0] data_count;
   logic head_last;
   logic pop;
   logic [ListCountWidth-1:0] next_q;
   logic [CountWidth-1:0] reserved_q;
   list_req_t request;
 
-  assign push_entry = '{
-          count: push_count_i,
-          list: push_list_i,
-          err: push_err_i,
-          data: push_data_i
-      };
+  assign push_entry = '{count: push_count_i, list: push_list_i, err: push_err_i};
 
+  // line data goes into a fifo of its own, so that its eight entries (4,096 bits) stay in flops
+  // rather than in mostly empty macros
   chc_fifo #(
       .Width($bits(entry_t)),
       .Depth(Depth)
@@ -66,6 +66,21 @@ module chc_bank_rspq
       .count_o(fifo_count)
   );
 
+  chc_fifo #(
+      .Width(DataWidth),
+      .Depth(Depth)
+  ) u_data (
+      .clk_i,
+      .rst_ni,
+      .push_i,
+      .data_i (push_data_i),
+      .full_o (data_full),
+      .pop_i  (pop),
+      .valid_o(data_valid),
+      .data_o (head_data),
+      .count_o(data_count)
+  );
+
   // a fill's entry is sent one request per cycle, in list order
   always_comb begin
     request = head.list[0];
@@ -77,7 +92,7 @@ module chc_bank_rspq
   end
 
   assign rsp_valid_o = fifo_valid;
-  assign rsp_o = '{write: request.write, idx: request.idx, err: head.err, data: head.data};
+  assign rsp_o = '{write: request.write, idx: request.idx, err: head.err, data: head_data};
   assign head_last = (next_q == head.count - 1'b1);
   assign pop = rsp_valid_o && rsp_ready_i && head_last;
   assign room_o = reserved_q < CountWidth'(Depth);
@@ -95,6 +110,8 @@ module chc_bank_rspq
   end
 
   `CHC_ASSERT(NoOverflow, push_i |-> !fifo_full)
+  `CHC_ASSERT(FifosInStep,
+              {data_full, data_valid, data_count} == {fifo_full, fifo_valid, fifo_count})
   `CHC_ASSERT(ReserveWithRoom, reserve_i |-> room_o)
   `CHC_ASSERT(ReservedInRange, reserved_q <= CountWidth'(Depth))
   `CHC_ASSERT(EntriesReserved, fifo_count <= reserved_q)

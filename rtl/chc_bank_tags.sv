@@ -73,6 +73,15 @@ module chc_bank_tags
   plru_t s2_plru_q;
   logic held_q;
 
+  // early bypass selects
+  logic [SetWidth-1:0] next_s1_set;
+  logic wr0_match_q;
+  logic wr1_match_q;
+  logic wr0_row_sel;
+  logic wr0_plru_sel;
+  logic wr1_row_sel;
+  logic wr1_plru_sel;
+
   logic [SetWidth-1:0] s1_set;
   logic [TagWidth-1:0] s1_tag;
   logic [Ways-1:0] hit_ways;
@@ -123,22 +132,41 @@ module chc_bank_tags
   );
 
   // row bypass
-  assign base_row  = held_q ? held_row_q : ram_row;
+  // the set compares are made a cycle early, against the set that S1 will hold, so that only
+  // flops drive the select of the wide row mux
+  assign next_s1_set = s1_hold_i ? s1_set : rd_set_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr0_match_q <= 1'b0;
+      wr1_match_q <= 1'b0;
+    end else begin
+      wr0_match_q <= (s2_set_i == next_s1_set);
+      wr1_match_q <= (wr0_q.set == next_s1_set);
+    end
+  end
+
+  assign wr0_row_sel = wr0_row_valid_q && wr0_match_q;
+  assign wr0_plru_sel = wr0_plru_valid_q && wr0_match_q;
+  assign wr1_row_sel = wr1_row_valid_q && wr1_match_q;
+  assign wr1_plru_sel = wr1_plru_valid_q && wr1_match_q;
+
+  assign base_row = held_q ? held_row_q : ram_row;
   assign base_plru = held_q ? held_plru_q : ram_plru;
 
   always_comb begin
     s1_row  = base_row;
     s1_plru = base_plru;
-    if (wr1_row_valid_q && (wr1_q.set == s1_set)) begin
+    if (wr1_row_sel) begin
       s1_row = wr1_q.row;
     end
-    if (wr1_plru_valid_q && (wr1_q.set == s1_set)) begin
+    if (wr1_plru_sel) begin
       s1_plru = wr1_q.plru;
     end
-    if (wr0_row_valid_q && (wr0_q.set == s1_set)) begin
+    if (wr0_row_sel) begin
       s1_row = wr0_q.row;
     end
-    if (wr0_plru_valid_q && (wr0_q.set == s1_set)) begin
+    if (wr0_plru_sel) begin
       s1_plru = wr0_q.plru;
     end
   end
@@ -281,6 +309,12 @@ module chc_bank_tags
   assign wr1_covers  = (wr1_row_valid_q || wr1_plru_valid_q) && (wr1_q.set == s1_set);
 
   `CHC_ASSERT(CollisionBypassed, read_collision_q |-> wr1_covers && !held_q)
+  `CHC_ASSERT(
+      EarlySelectWr0,
+      s1_valid_i |-> ({wr0_row_sel, wr0_plru_sel} == ({wr0_row_valid_q, wr0_plru_valid_q} & {2{wr0_q.set == s1_set}})))
+  `CHC_ASSERT(
+      EarlySelectWr1,
+      s1_valid_i |-> ({wr1_row_sel, wr1_plru_sel} == ({wr1_row_valid_q, wr1_plru_valid_q} & {2{wr1_q.set == s1_set}})))
   `CHC_ASSERT(OneWayPerLine, lookup_used |-> $onehot0(hit_ways))
   `CHC_ASSERT(NoReadWhileHeld, s1_hold_i |-> !rd_en_i)
   `CHC_ASSERT(HoldNotAdvance, !(s1_hold_i && s1_advance_i))
