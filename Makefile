@@ -64,8 +64,8 @@ SYNTH_LEFS := $(ASAP7)/lef/asap7_tech_1x_201209.lef $(ASAP7)/lef/asap7sc7p5t_28_
   $(foreach size,32x46 64x64 128x64,$(ASAP7)/lef/fakeregfile_$(size).lef)
 SYNTH_RC := $(ASAP7)/setRC.tcl
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-# tag, data, fill buffer, table data and read return buffer arrays, plus the bank response queues
-SYNTH_MACROS := fakeregfile_128x64=1104 fakeregfile_64x64=16 fakeregfile_32x46=52
+# tag, data, fill buffer, table data and read return buffer arrays
+SYNTH_MACROS := fakeregfile_128x64=1104 fakeregfile_64x64=16
 
 .PHONY: synth
 synth: | $(BUILD)
@@ -73,3 +73,7 @@ synth: | $(BUILD)
 	@$(call SYNTH_RUN,$(BUILD)/synth) > $(BUILD)/synth/synth.log 2>&1 || \
 	  { tail -40 $(BUILD)/synth/synth.log; echo "synth: synthesis failed"; exit 1; }
 	@$(call SYNTH_CHECK,$(BUILD)/synth)
+
+.PHONY: mutants formal
+mutants:
+	python3 mutants/run.py --jobs $(JOBS)

@@ -5,8 +5,8 @@ Chiclayo-DCC design review
 The architecture was reviewed before design work by reading it against the requirements with
 concrete cases worked step by step: operations that meet on one line, full queues, errors and
 resets in mid-operation, and the budgets. Each fault below was fixed in the architecture before
-the RTL was written. The last column names the test or run that covers it, and "planned" marks
-one that does not exist yet.
+the RTL was written. The last column names the runs of ``make test`` that cover it, as suite and test
+name without the seed, and "planned" marks a test that does not exist yet.
 
 
 Findings
@@ -28,8 +28,8 @@ Findings
      - high
      - Each entry has a data-in flag. A snoop on a dirty entry without data is rejected and
        retried from its queue entry, and snoop reads take priority on the table read port.
-     - Top-level test of a snoop in the cycle its line enters the table (planned). Pipeline model
-       (planned).
+     - Bank unit run ``bank.snoop_rules`` checks every rule row, a dirty entry without its data
+       included. Top-level test of a snoop in the cycle its line enters the table (planned).
    * - DR-2
      - A secondary write to a P way is in S4 at t+2 while the fill of that line reads the row at
        the same edge. The RAM returns the old row and the write is lost under M. A read two cycles
@@ -38,16 +38,16 @@ Findings
      - A RAM read of the word written in the same cycle is undefined, and the RAM model returns X.
        The data array bypasses the row written by S4 and the row written one cycle earlier, and the
        other arrays follow the same rule.
-     - Bank test with same-line operations 0, 1 and 2 cycles apart on the X-returning RAM model
-       (planned). Pipeline model (planned).
+     - Bank unit runs ``bank.gaps`` (same-line operations 0, 1 and 2 cycles apart) on RAM models
+       that return X on a collision, and ``prims.ram`` for the collision itself.
    * - DR-3
      - Forwarding the tag row to S1 straight from the decide logic of S2 puts the searches and the
        16-way compare in one path of about 3.3 ns against a 3.0 ns clock.
      - high
      - An S1 operation whose set equals that of S2 is held one cycle and takes the row from the
        write register.
-     - Synthesis timing report (planned). Bank test with back-to-back same-set operations
-       (planned).
+     - Bank unit runs ``bank.same_set``. Timing of the path in ``make synth`` (figures in the
+       README).
    * - DR-4
      - A fill answering five reads in bank 0 reaches S4 while hits from banks 1 to 3 reach S4 in
        the next cycles. Eight responses meet a bus of one per cycle with no queue, and a dropped
@@ -55,23 +55,23 @@ Findings
      - high
      - Each bank has a response queue after S4, with a place reserved in S0 for each operation
        that will respond. The final form of the reservation is given under DR-18.
-     - Top-level test with four secondary reads on one tracker while the other banks hit, under R
-       backpressure (planned).
+     - Bank unit run ``bank.secondaries`` (four secondary reads with the response bus stalled).
+       Top-level test with the other banks hitting under R backpressure (planned).
    * - DR-5
      - WbAck for entry k is applied in cycle c. A miss to its line searches the table in the same
        cycle, still sees k, and waits on it forever.
      - high
      - An entry or tracker that retires in a cycle does not match in that cycle's S2. An assertion
        checks that the entry a tracker waits on is valid and holds the same line.
-     - Directed test of a miss in the cycle of its line's WbAck (planned). Formal property at eight
-       entries (planned).
+     - Tracker and table unit runs ``trk.dr5``.
    * - DR-6
      - S2 must choose between a DirtyEvict, a CleanEvict, an HBM write and a silent drop, but the
        tag row does not say whether the line came from HBM or from the home, and a wrong guess
        loses the line.
      - medium
      - Each way carries a local bit, set at fill from the tracker's destination.
-     - Eviction test on lines of a local region and of the home (planned).
+     - Top-level runs ``top.region_flip`` and ``top.reset_region_owner`` (lines of an owned
+       region filled from and written back to HBM) and ``top.evict_stream`` (home lines).
    * - DR-7
      - All trackers are busy and the replay queue of bank 0 is full. A snoop to a line whose
        tracker has its GO but not its data must be rejected but has no place, so it is either
@@ -80,7 +80,8 @@ Findings
      - A rejected snoop stays in its snoop queue entry and retries, and its SNP credit returns only
        when it is answered. A new cluster operation enters S0 only while the replay queue has room
        for every cluster operation in S0 to S2.
-     - Hot-set random test with the trackers exhausted and snoops on granted trackers (planned).
+     - Tracker and table unit runs ``trk.full`` (every tracker busy). Hot-set top-level test with
+       snoops on granted trackers (planned).
    * - DR-8
      - With all trackers busy, a read of region R is rejected into the replay queue. A flip of R
        passes its drain step and walks the set, and the replayed read later fills the line from the
@@ -96,8 +97,8 @@ Findings
      - RegionClaim and RegionRelease are sent on REQ and answered by RegionAck. On a claim the home
        recalls all copies and writes dirty data to HBM. A change of ownership is a software
        sequence over all instances.
-     - Flip test with the host agent holding a line of the region in M (planned). Protocol model
-       (planned).
+     - Top-level run ``top.region_flip`` (the host agent and another instance hold lines of the
+       region in M when the claim is made).
    * - DR-10
      - One instance is reset in mid-traffic with five snoops outstanding. The home waits for their
        responses forever, then receives eight more credits, and stale GO, data and WbAck messages
@@ -107,21 +108,23 @@ Findings
      - ``link_active_o`` stays low through reset and the init walk, and the home drops the
        device's state when it falls (rule 9). The cluster master and the HBM port are reset with
        the instance. A flip waits for the init walk.
-     - Reset test of one instance in mid-traffic with snoops outstanding, followed by an access
-       and a flip start in the first cycle after reset (planned).
+     - Top-level runs ``top.reset_one_instance`` (reset with snoops outstanding, then an access in
+       the first cycle after it) and ``top.reset_region_owner`` (a flip started in the first cycle
+       after reset waits for the init walk).
    * - DR-11
      - A stream of single-beat write misses holds each of 32 write-burst entries for about 138
        cycles, which limits it to 0.23 lines per cycle.
      - high
      - The port has 128 write-burst entries.
-     - Write-stream throughput measurement in the test suite (planned).
+     - Top-level run ``top.stream_miss_write``.
    * - DR-12
      - If the home frees REQ buffers only when it answers, 8 REQ credits carry 0.06 messages per
        cycle against the 0.9 needed.
      - medium
      - The home frees REQ and EDAT buffers on receipt and advertises at least 16 REQ and 8 EDAT
        credits (rule 7).
-     - Streaming-miss measurement with the home at those minimum credits (planned).
+     - Top-level runs ``top.stream_miss_read`` and ``top.stream_miss_write`` with the home at 16 REQ
+       and 8 DAT credits.
    * - DR-13
      - A fill offered to bank 0 loses S0 to a snoop and enters a cycle late, together with a fill
        to bank 1. Both read the single-port fill buffer in the same cycle.
@@ -146,7 +149,7 @@ Each is settled in the specification.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Assertion ``OneFillBufferRead`` in ``chc_dcc`` and bank unit run ``bank.fill_snoop``.
    * - DR-14
      - A flip blocks its region while a write burst to the region has issued only some of its
        beats. The drain step waits for the burst, whose remaining beats are held by the block, so
@@ -162,8 +165,8 @@ Each is settled in the specification.
      - high
      - On a RegionAck error the owner table is left unchanged and the flip ends with its error
        status.
-     - Flip test with a refused claim, reading back the owner table (planned). Protocol model
-       (planned).
+     - Top-level run ``top.region_flip`` (a refused claim ends with the error status and the
+       home keeps its owner). Reading back the instance's owner table (planned).
    * - DR-16
      - After a reset an instance sees all regions as the home's and can take lines of a region
        that another instance owns.
@@ -171,8 +174,8 @@ Each is settled in the specification.
      - The home answers GO_ERR to any device's line request in a device-owned region, and a
        refused claim or release changes nothing (rule 8). On reset the home takes back the
        regions of the reset instance (rule 9).
-     - Reset test of one instance followed by accesses to a region owned by another instance
-       (planned). Protocol model (planned).
+     - Top-level runs ``top.region_flip`` (an instance with an old owner table gets GO_ERR) and
+       ``top.reset_region_owner`` (the home takes back the regions of a reset owner).
    * - DR-17
      - Answers to requests sent before a reset arrive after it and reach new trackers and table
        entries that reuse the same indices.
@@ -180,13 +183,13 @@ Each is settled in the specification.
      - When ``link_active_o`` falls the home discards every request, eviction and response
        received from the device and not yet answered, with their credit returns, and returns its
        full initial credits only when ``link_active_o`` rises again (rule 9).
-     - Reset test in mid-traffic with GO, data and WbAck in flight (planned). Protocol model
-       (planned).
+     - Top-level run ``top.reset_one_instance`` (reset with requests and evictions in flight,
+       credits returned again after the walk).
    * - DR-18
      - A read joins a tracker after the tracker's fill has entered S0. The fill reserved places
        only for the reads already in its list, so the late read has no response queue place.
      - high
      - A fill's whole list shares one response queue entry, and a read that joins a tracker
        releases its own place in S2.
-     - Bank test with a read joining between the fill's S0 and S2 while the response queue is full
-       (planned). Pipeline model (planned).
+     - Bank unit run ``bank.secondaries``. A read joining between the fill's S0 and S2 with the
+       response queue full (planned).

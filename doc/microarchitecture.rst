@@ -128,7 +128,8 @@ with the row from the write registers when the same set was written in either of
 two cycles. An operation in S1 whose set equals the set in S2 is held for one cycle and then
 takes the row from the write register. Forwarding straight from the decide logic would put the
 searches, the rule tables and the 16-way compare in one path that does not close at 333 MHz.
-The data array bypasses the row that S4 writes in the same cycle and the row written one cycle
+The set compares that select the bypass are made one cycle early, against the set that S1 will
+hold, so the wide row multiplexer is driven from flops. The data array bypasses the row that S4 writes in the same cycle and the row written one cycle
 earlier.
 
 Replay
@@ -363,6 +364,12 @@ bits per way at 256 sets and 40 bits at 16 sets, because the tag widens as ``Set
      - 8
      - 128 x 512, 1 x 8 of 128x64
      - 8
+   * - Response queue data
+     - 4
+     - 8 x 512, flops
+     - 0
+     - 8 x 512, flops
+     - 0
    * - Total
      -
      -
@@ -372,7 +379,9 @@ bits per way at 256 sets and 40 bits at 16 sets, because the tag widens as ``Set
 
 The pseudo-LRU state (15 bits per set, 3,840 bits per bank at 256 sets) and the owner table
 (3,072 bits) stay in flops. Queue depths inside the port and the banks are set by those units,
-and a queue above 4,096 bits follows the same rule.
+and a queue above 4,096 bits follows the same rule. The response queue of a bank holds its line
+data and its request lists (8 x 44 bits) in two FIFOs of eight entries, so that both stay within
+the flop limit.
 
 
 Budgets
