@@ -98,6 +98,23 @@ module tb_trk;
     end
     env = new(bus, name, seed);
     env.run();
+    $display("cycles %0d", $time / 10);
+    $finish;
+  end
+
+  // cycle watchdog: a hung unit ends the test as failed
+  initial begin
+    longint unsigned limit;
+    string name;
+    if (!$value$plusargs("TIMEOUT=%d", limit)) begin
+      limit = 200000;
+    end
+    if (!$value$plusargs("TEST=%s", name)) begin
+      name = "random";
+    end
+    repeat (limit) @(posedge clk);
+    $display("TEST %s FAILED (cycle watchdog after %0d cycles)", name, limit);
+    $error("cycle watchdog");
     $finish;
   end
 
