@@ -1,0 +1,128 @@
+#!/usr/bin/env python3
+"""Apply each enabled mutant of table.tsv to a copy of the project and run its test.
+
+A mutant is killed when its test fails at run time (a FAILED line, a failed
+assertion or the cycle watchdog). A build error is no kill, and a line that
+no longer holds the old text is reported so that its row can leave the table.
+"""
+
+import argparse
+import concurrent.futures
+import glob
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+
+# runs of dv/regress.txt that each table's test column stands for
+TESTS = {
+    "prims": r"^prims\.",
+    "bank": r"^bank\.",
+    "trk": r"^trk\.",
+    "top": r"^top\.(smoke|hot_set)\.1$",
+}
+
+# the ownership unit is reached at the top level only through its flip tests
+UNIT_TESTS = {
+    ("own", "top"): r"^top\.(region_flip|reset_region_owner)\.1$",
+}
+
+
+def load(path):
+    rows = []
+    with open(path) as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            fields = line.rstrip("\n").split("\t")
+            rows.append(dict(zip(["id", "unit", "file", "line", "kind", "operator", "old", "new",
+                                  "test"], fields)))
+    return rows
+
+
+def run_one(row, work):
+    copy = os.path.join(work, row["id"])
+    for folder in ["rtl", "dv", "tools"]:
+        shutil.copytree(os.path.join(ROOT, folder), os.path.join(copy, folder))
+    shutil.copy(os.path.join(ROOT, "Makefile"), copy)
+    path = os.path.join(copy, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # the line may have moved; it is still the same line if its text is unique
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "line gone"
+        index = matches[0]
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    pattern = UNIT_TESTS.get((row["unit"], row["test"]), TESTS[row["test"]])
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    result = subprocess.run(
+        ["make", "-C", copy, "test", f"ONLY={pattern}", "JOBS=2", "BUILD=build"],
+        capture_output=True, text=True,
+    )
+    logs = glob.glob(os.path.join(copy, "build", "test", "*", "log.txt"))
+    ran_and_failed = False
+    built = False
+    for log in logs:
+        with open(log, errors="replace") as handle:
+            text = handle.read()
+        if re.search(r"^TEST \S+", text, re.M) or re.search(r"Time: \d+", text):
+            built = True
+        if re.search(r"^TEST .*FAILED", text, re.M) or re.search(r"ERROR: .*\n\s+Time: \d+", text):
+            ran_and_failed = True
+    if result.returncode == 0:
+        return row, "survived"
+    if ran_and_failed:
+        return row, "killed"
+    return row, "no build" if not built else "killed"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default=os.path.join(ROOT, "mutants", "table.tsv"))
+    parser.add_argument("--enabled", default=os.path.join(ROOT, "mutants", "enabled.txt"))
+    parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+
+    with open(args.enabled) as handle:
+        enabled = {line.split("#", 1)[0].strip() for line in handle} - {""}
+    waived = {}
+    waiver_path = os.path.join(ROOT, "mutants", "waivers.txt")
+    if os.path.exists(waiver_path):
+        with open(waiver_path) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    ident, reason = line.split(None, 1)
+                    waived[ident] = reason.strip()
+    rows = [row for row in load(args.table) if row["unit"] in enabled]
+    if not rows:
+        sys.exit("no enabled mutants")
+
+    bad = 0
+    with tempfile.TemporaryDirectory(prefix="chc-mutants-") as work:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            for row, verdict in pool.map(lambda r: run_one(r, work), rows):
+                note = ""
+                if verdict != "killed":
+                    if row["id"] in waived and verdict == "survived":
+                        note = f" (waived: {waived[row['id']]})"
+                    else:
+                        bad += 1
+                print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}{note}")
+                sys.stdout.flush()
+    if len(waived) > 2:
+        print("more than two waivers")
+        bad += 1
+    print(f"{len(rows) - bad} passed, {bad} failed")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
