@@ -13,7 +13,7 @@ MACRO_FILES := $(addprefix rtl/,$(shell cat rtl/chc_macro_models.f))
 # shipped builds: the product and the layout size
 BUILD_SETS := 256 16
 
-.PHONY: all lint elab test model clean
+.PHONY: all lint elab test clean
 
 all: lint test elab
 
@@ -44,9 +44,6 @@ test:
 	  --random-init-suites top:chc_dcc,bank:chc_bank,trk:chc_mshr --list dv/regress.txt --known dv/known_failures.txt \
 	  --jobs $(JOBS) --out $(BUILD)/test $(if $(ONLY),--only '$(ONLY)')
 
-model:
-	bash model/run.sh $(BUILD)/model
-
 clean:
 	rm -rf $(BUILD)
 
@@ -74,6 +71,6 @@ synth: | $(BUILD)
 	  { tail -40 $(BUILD)/synth/synth.log; echo "synth: synthesis failed"; exit 1; }
 	@$(call SYNTH_CHECK,$(BUILD)/synth)
 
-.PHONY: mutants formal
+.PHONY: mutants
 mutants:
 	python3 mutants/run.py --jobs $(JOBS)
