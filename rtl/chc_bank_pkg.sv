@@ -41,7 +41,7 @@ package chc_bank_pkg;
     way_t fill_way;
     snp_op_e snp_op;
     snp_qidx_t snp_qidx;
-    region_t region;
+    region_addr_t region;
   } op_ctl_t;
 
   // on a flush step the victim fields name the way to flush

@@ -180,7 +180,7 @@ module chc_bank_tags
       eligible_ways[way] = (s1_row[way].state != StP);
       invalid_ways[way] = (s1_row[way].state == StI);
       region_ways[way] = (s1_row[way].state inside {StS, StE, StM}) &&
-          (line_region(way_line) == s1_op_i.region);
+          (line_region_addr(way_line) == s1_op_i.region);
     end
   end
 

@@ -45,8 +45,8 @@ module chc_mshr
     output logic        hbm_rdata_ready_o,
 
     // flip drain
-    input  region_t blk_region_i,
-    output logic    blk_busy_o,
+    input  region_addr_t blk_region_i,
+    output logic         blk_busy_o,
 
     // status
     output logic                  err_go_o,
@@ -133,6 +133,7 @@ module chc_mshr
   // searches and status
   logic [Banks-1:0][Entries-1:0] search_hit;
   logic [BusyWidth-1:0] busy_count_q, busy_count_d;
+  logic blk_busy_q, blk_busy_d;
 
   // fill buffer
   logic  fbuf_wr_en;
@@ -497,13 +498,23 @@ module chc_mshr
       .wr_data_i(fbuf_wr_data)
   );
 
-  // status
+  // status, registered because the window compare is wide
   always_comb begin
-    blk_busy_o = 1'b0;
+    blk_busy_d = 1'b0;
     for (int unsigned t = 0; t < Entries; t++) begin
-      blk_busy_o |= valid_q[t] && (line_region(line_q[t]) == blk_region_i);
+      blk_busy_d |= valid_q[t] && (line_region_addr(line_q[t]) == blk_region_i);
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blk_busy_q <= 1'b0;
+    end else begin
+      blk_busy_q <= blk_busy_d;
+    end
+  end
+
+  assign blk_busy_o = blk_busy_q;
 
   always_comb begin
     busy_count_d = busy_count_q;

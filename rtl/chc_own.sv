@@ -49,7 +49,7 @@ module chc_own
 
     // flip sequencer
     output logic                      blk_valid_o,
-    output region_t                   blk_region_o,
+    output region_addr_t              blk_region_o,
     input  logic                      port_drained_i,
     input  logic                      trk_busy_i,
     input  logic                      wbt_busy_i,
@@ -167,6 +167,7 @@ module chc_own
       .clk_i,
       .rst_ni,
       .instance_id_i,
+      .hbm_base_i,
       .init_done_i,
       .start_i          (flip_start),
       .region_i         (flip_region),

@@ -6,10 +6,11 @@ module chc_own_flip
     parameter int unsigned Sets = SetsDefault,
     parameter int unsigned CountWidth = 16
 ) (
-    input logic     clk_i,
-    input logic     rst_ni,
-    input inst_id_t instance_id_i,
-    input logic     init_done_i,
+    input logic         clk_i,
+    input logic         rst_ni,
+    input inst_id_t     instance_id_i,
+    input window_base_t hbm_base_i,
+    input logic         init_done_i,
 
     // control and status
     input  logic                     start_i,
@@ -30,11 +31,11 @@ module chc_own_flip
     output owner_t  owner_o,
 
     // port block and drain
-    output logic    blk_valid_o,
-    output region_t blk_region_o,
-    input  logic    port_drained_i,
-    input  logic    trk_busy_i,
-    input  logic    wbt_busy_i,
+    output logic         blk_valid_o,
+    output region_addr_t blk_region_o,
+    input  logic         port_drained_i,
+    input  logic         trk_busy_i,
+    input  logic         wbt_busy_i,
 
     // flush steps
     output flush_op_t     [Banks-1:0] flush_o,
@@ -80,7 +81,8 @@ module chc_own_flip
 
   flip_state_e state_q, state_d;
   region_t region_q;
-  owner_t  owner_q;
+  window_base_t base_q;
+  owner_t owner_q;
   settle_t settle_q, settle_d;
   walk_state_e walk_q[Banks];
   walk_state_e walk_d[Banks];
@@ -206,6 +208,7 @@ module chc_own_flip
     if (!rst_ni) begin
       state_q <= FlipIdle;
       region_q <= '0;
+      base_q <= '0;
       owner_q <= OwnerHome;
       settle_q <= '0;
       written_back_q <= '0;
@@ -221,6 +224,7 @@ module chc_own_flip
       claim_q  <= claim_d;
       if (start_i && state_q == FlipIdle) begin
         region_q <= region_i;
+        base_q <= hbm_base_i;
         owner_q <= owner_i;
         written_back_q <= '0;
         invalidated_q <= '0;
@@ -265,13 +269,13 @@ module chc_own_flip
   assign owner_o = owner_q;
 
   assign blk_valid_o = (state_q != FlipIdle) && (state_q != FlipInit);
-  assign blk_region_o = region_q;
+  assign blk_region_o = {base_q, region_q};
 
   for (genvar b = 0; b < Banks; b++) begin : g_flush
     assign flush_o[b] = '{
             valid: (state_q == FlipWalk) && (walk_q[b] == WalkIssue),
             set: set_q[b],
-            region: region_q
+            region: {base_q, region_q}
         };
   end
 

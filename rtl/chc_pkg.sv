@@ -34,6 +34,7 @@ package chc_pkg;
   localparam int unsigned Regions = 1024;
   localparam int unsigned RegionWidth = 10;
   localparam int unsigned RegionLsb = 21;
+  localparam int unsigned RegionAddrWidth = WindowBaseWidth + RegionWidth;
 
   // link
   localparam int unsigned SnoopTagWidth = 8;
@@ -59,6 +60,7 @@ package chc_pkg;
   typedef logic [BurstWidth-1:0] burst_t;
   typedef logic [RegionWidth-1:0] region_t;
   typedef logic [WindowBaseWidth-1:0] window_base_t;
+  typedef logic [RegionAddrWidth-1:0] region_addr_t;
   typedef logic [SnoopTagWidth-1:0] snp_tag_t;
   typedef logic [1:0] inst_id_t;
 
@@ -80,6 +82,11 @@ package chc_pkg;
 
   function automatic logic line_in_window(line_t line, window_base_t base);
     return line[LineAddrWidth-1-:WindowBaseWidth] == base;
+  endfunction
+
+  // window base and region index together, bits [47:21] of the address
+  function automatic region_addr_t line_region_addr(line_t line);
+    return line[LineAddrWidth-1-:RegionAddrWidth];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -363,7 +370,7 @@ package chc_pkg;
   typedef struct packed {
     logic valid;
     logic [7:0] set;
-    region_t region;
+    region_addr_t region;
   } flush_op_t;
 
   typedef struct packed {

@@ -30,9 +30,9 @@ module chc_port
     input  owner_t own_owner_i,
 
     // flip block
-    input  logic    blk_valid_i,
-    input  region_t blk_region_i,
-    output logic    blk_drained_o,
+    input  logic         blk_valid_i,
+    input  region_addr_t blk_region_i,
+    output logic         blk_drained_o,
 
     // bank input queues
     output logic   [Banks-1:0] op_valid_o,
@@ -44,10 +44,6 @@ module chc_port
     input  cl_rsp_t [Banks-1:0] rsp_i,
     output logic    [Banks-1:0] rsp_ready_o
 );
-
-  // a burst spans at most 256 beats of 64 bytes
-  localparam int unsigned BurstSpanLsb = LineOffsetWidth + 8;
-  localparam int unsigned SpanMsb = RegionLsb + RegionWidth - 1;
 
   logic   ar_touch;
   logic   aw_touch;
@@ -84,17 +80,10 @@ module chc_port
   logic   rd_drained;
   logic   wr_drained;
 
-  // a flip holds a burst by its start address: one that starts in the last
-  // 16 KiB of the region below can reach the blocked region, so it is held
-  // too, and the window base is not compared
-  function automatic logic touches(logic [SpanMsb:BurstSpanLsb] addr, region_t region);
-    region_t start = addr[RegionLsb+:RegionWidth];
-    logic near_top = &addr[RegionLsb-1:BurstSpanLsb];
-    return (start == region) || (near_top && (start == region - 1'b1));
-  endfunction
-
-  assign ar_touch = touches(s_ar_i.addr[SpanMsb:BurstSpanLsb], blk_region_i);
-  assign aw_touch = touches(s_aw_i.addr[SpanMsb:BurstSpanLsb], blk_region_i);
+  // a legal burst stays inside one 4 KiB page and so inside one region, so
+  // a flip holds only bursts that start in the blocked region of the window
+  assign ar_touch = s_ar_i.addr[AddrWidth-1:RegionLsb] == blk_region_i;
+  assign aw_touch = s_aw_i.addr[AddrWidth-1:RegionLsb] == blk_region_i;
   assign ar_hold = blk_valid_i && s_ar_valid_i && ar_touch;
   assign aw_hold = blk_valid_i && s_aw_valid_i && aw_touch;
   assign blk_drained_o = blk_valid_i && rd_drained && wr_drained;

@@ -45,8 +45,8 @@ module chc_wbt
     // verilator lint_on UNUSEDSIGNAL
 
     // flip drain
-    input  region_t blk_region_i,
-    output logic    blk_busy_o,
+    input  region_addr_t blk_region_i,
+    output logic         blk_busy_o,
 
     // status
     output logic                err_wback_o,
@@ -144,6 +144,7 @@ module chc_wbt
   // searches and status
   logic [Banks-1:0][Entries-1:0] search_hit;
   logic [BusyWidth-1:0] busy_count_q, busy_count_d;
+  logic blk_busy_q, blk_busy_d;
   logic err_wback_q;
 
   function automatic logic index_is(logic [TableWidth-1:0] idx, int unsigned entry);
@@ -450,13 +451,23 @@ module chc_wbt
 
   assign hbm_wr_o = hbm_queue_out;
 
-  // status
+  // status, registered because the window compare is wide
   always_comb begin
-    blk_busy_o = 1'b0;
+    blk_busy_d = 1'b0;
     for (int unsigned e = 0; e < Entries; e++) begin
-      blk_busy_o |= valid_q[e] && (line_region(line_q[e]) == blk_region_i);
+      blk_busy_d |= valid_q[e] && (line_region_addr(line_q[e]) == blk_region_i);
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blk_busy_q <= 1'b0;
+    end else begin
+      blk_busy_q <= blk_busy_d;
+    end
+  end
+
+  assign blk_busy_o = blk_busy_q;
 
   always_comb begin
     busy_count_d = busy_count_q - BusyWidth'(wback_hit != '0) - BusyWidth'(hbm_done_hit != '0);
