@@ -259,7 +259,7 @@ package tb_bank_pkg;
     line_t snoop_line;
     int unsigned snoop_low;
     bit flush_open;
-    region_t flush_region;
+    region_addr_t flush_region;
     int unsigned flush_set;
     line_t watch_line;
     list_req_t watch_accepted[$];
@@ -424,7 +424,7 @@ package tb_bank_pkg;
       m.hold(snoop_low);
     endfunction
 
-    function void flush_taken(int unsigned set, region_t region);
+    function void flush_taken(int unsigned set, region_addr_t region);
       flush_open = 1'b1;
       flush_set = set;
       flush_region = region;
@@ -517,18 +517,18 @@ package tb_bank_pkg;
       snoop_open = 1'b0;
     endfunction
 
-    function void check_flush(flush_result_t result, region_t region, int unsigned set);
+    function void check_flush(flush_result_t result, region_addr_t region, int unsigned set);
       bit remaining;
       remaining = 1'b0;
       for (int unsigned way = 0; way < Ways; way++) begin
         shadow_way_t entry;
         entry = way_of(set, way);
-        if ((entry.state inside {StS, StE, StM}) && (line_region(entry.line) == region)) begin
+        if ((entry.state inside {StS, StE, StM}) && (line_region_addr(entry.line) == region)) begin
           remaining = 1'b1;
         end
       end
       if (result.evicted) begin
-        if (!obs_last.valid || (obs_last.new_state != StI) || (line_region(
+        if (!obs_last.valid || (obs_last.new_state != StI) || (line_region_addr(
                 obs_last.line
             ) != region) || (set_of(
                 obs_last.line
@@ -994,7 +994,7 @@ package tb_bank_pkg;
       end
     endtask
 
-    task automatic flush(int unsigned set, region_t region);
+    task automatic flush(int unsigned set, region_addr_t region);
       flush_result_t result;
       flush_busy = 1'b1;
       do begin
@@ -1304,17 +1304,25 @@ package tb_bank_pkg;
     endtask
 
     task automatic test_flush();
-      region_t region;
+      region_addr_t region;
+      line_t other_window;
       int unsigned set;
       set = 13;
-      region = line_region(line_at(set, 0));
+      region = line_region_addr(line_at(set, 0));
+      other_window = line_t'(1) << (LineAddrWidth - 1);
       for (int unsigned i = 0; i < 12; i++) begin
         push_op(i % 3 == 0, line_at(set, i), 0);
+      end
+
+      // same region bits in another window, which a flush of region must keep
+      for (int unsigned i = 0; i < 4; i++) begin
+        push_op(i % 2 == 0, line_at(set, 40 + 2 * i) | other_window, 0);
       end
       wait_idle(5);
       flush(set, region);
       flush(set, region + 1'b1);
-      flush(set, line_region(line_at(set, 1)));
+      flush(set, line_region_addr(line_at(set, 1)));
+      flush(set, line_region_addr(line_at(set, 40) | other_window));
       for (int unsigned i = 0; i < 6; i++) begin
         push_op(1'b0, line_at(set, i), 0);
       end
@@ -1325,7 +1333,7 @@ package tb_bank_pkg;
         push_op(1'b1, line_at(set, 20 + i), 0);
       end
       wait_idle(5);
-      flush(set, line_region(line_at(set, 20)));
+      flush(set, line_region_addr(line_at(set, 20)));
       cfg_entries = TableEntries;
       cfg_victim_hold_max = 4;
       wait_idle(5);
@@ -1372,7 +1380,7 @@ package tb_bank_pkg;
         if ($urandom_range(999) < 3 && !flush_busy) begin
           flush_busy = 1'b1;
           fork
-            flush($urandom_range(hot_sets - 1), line_region(line));
+            flush($urandom_range(hot_sets - 1), line_region_addr(line));
           join_none
         end
       end

@@ -57,7 +57,7 @@ interface trk_if
   hbm_wr_rsp_t hbm_wr_done;
 
   // flip drain and status
-  region_t blk_region;
+  region_addr_t blk_region;
   logic trk_blk_busy;
   logic wbt_blk_busy;
   logic err_go;

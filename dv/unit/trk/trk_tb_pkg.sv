@@ -258,6 +258,8 @@ package trk_tb_pkg;
     int unsigned go_first;
     int unsigned data_first;
     int unsigned max_trk_busy;
+    bit trk_blk_busy_next;
+    bit wbt_blk_busy_next;
     int unsigned max_wbt_busy;
     int unsigned same_cycle_misses;
 
@@ -453,6 +455,8 @@ package trk_tb_pkg;
       trk_free_prev = 0;
       wbt_free_prev = 0;
       fill_ready_prev = '0;
+      trk_blk_busy_next = 0;
+      wbt_blk_busy_next = 0;
       repeat (cycles) @(posedge vif.clk_i);
       #1;
       vif.rst_ni = 1'b1;
@@ -802,11 +806,16 @@ package trk_tb_pkg;
       end
 
       // flip drain region: a line in use now and then
-      vif.blk_region = region_t'(rng.next());
+      vif.blk_region = region_addr_t'(rng.next());
       if (rng.chance(50)) begin
         int b = rng.below(Banks);
         if (hot[b].size() > 0) begin
-          vif.blk_region = line_region(hot[b][rng.below(hot[b].size())]);
+          vif.blk_region = line_region_addr(hot[b][rng.below(hot[b].size())]);
+
+          // same region index in another window, which must not match
+          if (rng.chance(30)) begin
+            vif.blk_region[RegionAddrWidth-1-:WindowBaseWidth] ^= window_base_t'(1 + rng.below(7));
+          end
         end
       end
     endfunction
@@ -1212,26 +1221,29 @@ package trk_tb_pkg;
       if (vif.hbm_rdata_ready !== !vif.fdat_valid) begin
         fail("hbm read data not held off exactly when fill data arrives");
       end
-      trk_busy = 0;
-      wbt_busy = 0;
-      for (int t = 0; t < Trackers; t++) begin
-        trk_busy |= trk[t].valid && line_region(trk[t].line) == vif.blk_region;
-      end
-      for (int e = 0; e < TableEntries; e++) begin
-        wbt_busy |= wbt[e].valid && line_region(wbt[e].line) == vif.blk_region;
-      end
-      if (vif.trk_blk_busy !== trk_busy || vif.wbt_blk_busy !== wbt_busy) begin
+      if (vif.trk_blk_busy !== trk_blk_busy_next || vif.wbt_blk_busy !== wbt_blk_busy_next) begin
         fail($sformatf(
              "region busy %b %b, expected %b %b",
              vif.trk_blk_busy,
              vif.wbt_blk_busy,
-             trk_busy,
-             wbt_busy
+             trk_blk_busy_next,
+             wbt_blk_busy_next
              ));
       end
+
+      // the busy flags are registered, so this cycle's state shows in the next
+      trk_busy = 0;
+      wbt_busy = 0;
+      for (int t = 0; t < Trackers; t++) begin
+        trk_busy |= trk[t].valid && line_region_addr(trk[t].line) == vif.blk_region;
+      end
+      for (int e = 0; e < TableEntries; e++) begin
+        wbt_busy |= wbt[e].valid && line_region_addr(wbt[e].line) == vif.blk_region;
+      end
+      trk_blk_busy_next = trk_busy;
+      wbt_blk_busy_next = wbt_busy;
     endfunction
 
-    // -------------------------------------------------------------------
     // phase D: the reference model takes the cycle's events
 
     function void schedule(ref trk_msg messages[$], trk_msg msg);
