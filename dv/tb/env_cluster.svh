@@ -2,6 +2,7 @@
 class chc_env_cluster extends chc_cluster_api;
   chc_env env;
   int unsigned streams[Devices];
+  chc_axi_txn bursts[$];
 
   function new(chc_env env);
     this.env = env;
@@ -43,5 +44,28 @@ class chc_env_cluster extends chc_cluster_api;
   virtual task wait_traffic(int inst);
     while (streams[inst] != 0 || !env.agent[inst].idle()) @(posedge env.axi[0].clk_i);
   endtask
+
+  virtual function int start_burst(int inst, bit write, addr_t addr, int unsigned beats);
+    chc_axi_txn t = env.burst_txn(write, {addr[AddrWidth-1:LineOffsetWidth], 6'b0}, beats - 1, 6,
+                                  BurstIncr, axi_id_t'($urandom_range(AxiIds - 1)));
+    t.lenient = 1;
+    env.agent[inst].submit(t);
+    bursts.push_back(t);
+    return bursts.size() - 1;
+  endfunction
+
+  virtual function void burst_state(int handle, output int unsigned w_beats,
+                                    output int unsigned r_beats, output bit done, output bit err);
+    chc_axi_txn t = bursts[handle];
+    w_beats = t.beats_sent;
+    r_beats = t.beats_back;
+    done = t.complete;
+    err = t.lost;
+    foreach (t.resp_seen[i]) err |= t.resp_seen[i] != RespOkay;
+  endfunction
+
+  virtual function void set_w_pace(int inst, int unsigned percent);
+    env.agent[inst].w_valid_pct = percent;
+  endfunction
 
 endclass

@@ -42,6 +42,7 @@ class chc_home;
   // statistics
   int unsigned snoop_latencies[$];
   longint unsigned stats[string];
+  int unsigned line_evictions[line_t];
 
   function new(virtual chc_link_if vif[Devices], virtual chc_hbm_if hbm_vif, chc_home_cfg cfg);
     this.vif = vif;
@@ -99,6 +100,10 @@ class chc_home;
   function void count(string name);
     if (stats.exists(name)) stats[name]++;
     else stats[name] = 1;
+  endfunction
+
+  function int unsigned evictions_of(line_t line);
+    return line_evictions.exists(line) ? line_evictions[line] : 0;
   endfunction
 
   function longint unsigned stat(string name);
@@ -278,6 +283,7 @@ class chc_home;
         // the data beat was missing, which sampling reported, so only the ack is given
         if (req.op == ReqDirtyEvict && !entry.has_edat) txn.kind = TxCleanEvict;
         count(req.op.name());
+        line_evictions[line] = evictions_of(line) + 1;
         enqueue(txn);
       end
       ReqRegionClaim, ReqRegionRelease: begin

@@ -50,4 +50,14 @@ virtual class chc_cluster_api;
 
   pure virtual task wait_traffic(int inst);
 
+  // one INCR burst of full lines, followed through a handle
+  pure virtual function int start_burst(int inst, bit write, addr_t addr, int unsigned beats);
+
+  pure virtual function void burst_state(int handle, output int unsigned w_beats,
+                                         output int unsigned r_beats, output bit done,
+                                         output bit err);
+
+  // share of cycles in which the cluster offers a W beat, in percent
+  pure virtual function void set_w_pace(int inst, int unsigned percent);
+
 endclass

@@ -420,6 +420,8 @@ class chc_test_region_flip extends chc_home_test;
 
   localparam logic [ApbAddrWidth-1:0] FlipCtrl = 12'h010;
   localparam logic [ApbAddrWidth-1:0] FlipStatus = 12'h014;
+  localparam logic [ApbAddrWidth-1:0] FlipCount = 12'h018;
+  localparam logic [ApbAddrWidth-1:0] Owner0 = 12'h200;
 
   function new(chc_home home);
     super.new(home, "region_flip");
@@ -454,6 +456,34 @@ class chc_test_region_flip extends chc_home_test;
     if (status[1] && !status[2]) home.instance_owner_changed(inst, region, owner);
   endtask
 
+  // OWNERn holds regions 8n to 8n+7, four bits each
+  task read_owner_table(int inst, output owner_t view[Regions]);
+    for (int n = 0; n < Regions / 8; n++) begin
+      logic [ApbDataWidth-1:0] word;
+      bit slverr;
+      home.apb_read(inst, Owner0 + ApbAddrWidth'(4 * n), word, slverr);
+      if (slverr) fail($sformatf("instance %0d read of OWNER%0d refused", inst, n));
+      for (int j = 0; j < 8; j++) view[8*n+j] = owner_t'(word[4*j+:3]);
+    end
+  endtask
+
+  task start_flip(int inst, region_t region, owner_t owner);
+    bit slverr;
+    home.apb_write(inst, FlipCtrl, (32'h1 << 31) | (32'(owner) << 16) | 32'(region), slverr);
+    if (slverr) fail($sformatf("flip start refused by instance %0d", inst));
+  endtask
+
+  task wait_flip(int inst, output logic [ApbDataWidth-1:0] status, input int unsigned limit);
+    bit slverr;
+    int unsigned waited = 0;
+    do begin
+      home.wait_cycles(8);
+      waited += 8;
+      home.apb_read(inst, FlipStatus, status, slverr);
+    end while (status[0] && waited < limit);
+    if (status[0]) fail($sformatf("flip in instance %0d still running after %0d cycles", inst, limit));
+  endtask
+
   task body();
     int owner = $urandom_range(Devices - 1);
     int other = (owner + 1 + $urandom_range(Devices - 2)) % Devices;
@@ -466,6 +496,8 @@ class chc_test_region_flip extends chc_home_test;
     bit err;
     bit refused;
     longint unsigned hbm_reads;
+    owner_t view_before[Regions];
+    owner_t view_after[Regions];
 
     $display("%s: region %0d moves to instance %0d, instance %0d is refused", name, region, owner,
              other);
@@ -532,8 +564,24 @@ class chc_test_region_flip extends chc_home_test;
     end
     cluster.read_line(other, directed[2], data, err);
     if (!err) fail($sformatf("instance %0d read of a foreign region was not refused", other));
+    read_owner_table(other, view_before);
     flip(other, region, owner_of_instance(inst_id_t'(other)), 1'b1);
     if (home.owner_of_region(region) != owner) fail("a refused claim changed the home's owner");
+
+    // the refused instance keeps its whole owner table
+    read_owner_table(other, view_after);
+    foreach (view_after[r]) begin
+      owner_t want = r == region ? code : OwnerHome;
+      if (view_after[r] !== want || view_before[r] !== want)
+        fail($sformatf(
+             "instance %0d owner of region %0d reads %0d before and %0d after a refused claim, expected %0d",
+             other,
+             r,
+             view_before[r],
+             view_after[r],
+             want
+             ));
+    end
 
     // the region goes back to the home with its data
     flip(owner, region, OwnerHome, 1'b0);
@@ -639,6 +687,198 @@ class chc_test_reset_region_owner extends chc_test_region_flip;
 
 endclass
 
+// a flip of region R meets traffic to lines that only look like R: the same
+// region bits outside the window, and the last line of the region below
+class chc_test_flip_window extends chc_test_region_flip;
+
+  bit flip_over;
+
+  function new(chc_home home);
+    super.new(home);
+    name = "flip_window";
+  endfunction
+
+  task body();
+    int inst = $urandom_range(Devices - 1);
+    region_t region = region_t'(24 + $urandom_range(100));
+    window_base_t outside = home.cfg.hbm_base ^ window_base_t'(1);
+    addr_t alias_addr = {outside, region, 21'h0_8000};
+    addr_t below_addr = {home.cfg.hbm_base, region - 1'b1, 21'h1f_ffc0};
+    addr_t region_lines[$];
+    addr_t misses[$];
+    int unsigned alias_evictions;
+    int unsigned below_evictions;
+    int unsigned alias_done = 0;
+    int unsigned below_done = 0;
+    int unsigned miss_done = 0;
+    longint start;
+    logic [ApbDataWidth-1:0] status;
+    logic [ApbDataWidth-1:0] count;
+    bit slverr;
+    data_t data;
+
+    $display("%s: instance %0d flips region %0d, window line %h and outside line %h stay", name,
+             inst, region, below_addr, alias_addr);
+
+    // dirty lines of the region, which the walk writes back
+    for (int i = 0; i < 8; i++) region_lines.push_back(region_line(region, i));
+    foreach (region_lines[i]) cluster_write(inst, region_lines[i], random_data(), '1);
+    cluster_write(inst, alias_addr, random_data(), '1);
+    cluster_write(inst, below_addr, random_data(), '1);
+    wait_quiet();
+    alias_evictions = home.evictions_of(line_of(alias_addr));
+    below_evictions = home.evictions_of(line_of(below_addr));
+
+    // misses on one set outside the window keep trackers and table entries busy with
+    // lines whose region bits equal the flipped region, one access at a time per thread so
+    // that the accesses below do not queue behind them in the cluster
+    for (int k = 0; k < 24; k++) misses.push_back(alias_of({outside, region, 21'h0_4040}, k));
+    flip_over = 0;
+    for (int thread = 0; thread < 3; thread++) begin
+      automatic int first = thread * 8;
+      fork
+        for (int k = first; !flip_over; k++) begin
+          cluster_write(inst, misses[k%misses.size()], random_data(), '1);
+          miss_done++;
+        end
+      join_none
+    end
+    home.wait_cycles(200);
+
+    start = home.cycle();
+    start_flip(inst, region, OwnerHome);
+    fork
+      begin
+        wait_flip(inst, status, 40000);
+        flip_over = 1;
+      end
+      while (!flip_over) begin
+        cluster_write(inst, alias_addr, random_data(), random_strb());
+        if (!flip_over) alias_done++;
+        cluster_read(inst, below_addr, data);
+        if (!flip_over) below_done++;
+      end
+    join
+
+    $display(
+        "%s: flip took %0d cycles, with %0d misses and %0d writes outside the window and %0d reads below the region",
+        name, home.cycle() - start, miss_done, alias_done, below_done);
+    if (!(status[1] && !status[2])) fail($sformatf("flip ended with status %h", status));
+    if (alias_done < 3 || below_done < 3)
+      fail($sformatf(
+           "accesses held by the flip: %0d outside the window and %0d below the region completed",
+           alias_done,
+           below_done
+           ));
+    if (home.evictions_of(line_of(alias_addr)) != alias_evictions)
+      fail($sformatf("line %h outside the window was evicted by the flip", alias_addr));
+    if (home.evictions_of(line_of(below_addr)) != below_evictions)
+      fail($sformatf("line %h below the region was evicted by the flip", below_addr));
+    home.apb_read(inst, FlipCount, count, slverr);
+    if (count[15:0] != region_lines.size() || count[31:16] != 0)
+      fail($sformatf(
+           "flip wrote back %0d and invalidated %0d lines, expected %0d and 0",
+           count[15:0],
+           count[31:16],
+           region_lines.size()
+           ));
+    wait_quiet();
+    home.print_stats();
+  endtask
+
+endclass
+
+// a flip starts while long bursts to the region and to another region are
+// partly issued, and new bursts to the region arrive during the flip
+class chc_test_flip_bursts extends chc_test_region_flip;
+
+  function new(chc_home home);
+    super.new(home);
+    name = "flip_bursts";
+  endfunction
+
+  task body();
+    int inst = $urandom_range(Devices - 1);
+    region_t region = region_t'(24 + $urandom_range(100));
+    region_t next = region + 2'd2;
+    owner_t code = owner_of_instance(inst_id_t'(inst));
+    addr_t base = {home.cfg.hbm_base, region, 21'h0};
+    addr_t next_base = {home.cfg.hbm_base, next, 21'h0};
+    int handles[$];
+    string names[$];
+    int short_write;
+    int long_read;
+    int unsigned w_beats;
+    int unsigned r_beats;
+    int unsigned waited = 0;
+    bit done;
+    bit err;
+    logic [ApbDataWidth-1:0] status;
+
+    $display("%s: instance %0d claims region %0d with bursts in flight", name, inst, region);
+    cluster.set_w_pace(inst, 8);
+    short_write = cluster.start_burst(inst, 1, base + 21'h2000, 4);
+    handles.push_back(short_write);
+    names.push_back("4-beat write to the region");
+    handles.push_back(cluster.start_burst(inst, 1, base + 21'h6000, 16));
+    names.push_back("16-beat write to the region");
+    handles.push_back(cluster.start_burst(inst, 1, next_base + 21'h3000, 16));
+    names.push_back("16-beat write to another region");
+    long_read = cluster.start_burst(inst, 0, base + 21'h4000, 64);
+    handles.push_back(long_read);
+    names.push_back("64-beat read of the region");
+    handles.push_back(cluster.start_burst(inst, 0, next_base + 21'h5000, 64));
+    names.push_back("64-beat read of another region");
+
+    // the flip starts after the first two beats of the short write
+    do begin
+      home.wait_cycles(1);
+      waited++;
+      cluster.burst_state(short_write, w_beats, r_beats, done, err);
+    end while (w_beats < 2 && waited < 5000);
+    if (w_beats < 2) fail("the 4-beat write never sent two beats");
+    start_flip(inst, region, code);
+    cluster.burst_state(short_write, w_beats, r_beats, done, err);
+    if (w_beats >= 4) fail("the 4-beat write was complete before the flip started");
+    cluster.burst_state(long_read, w_beats, r_beats, done, err);
+    if (done) fail("the 64-beat read was complete before the flip started");
+    $display("%s: flip started with %0d of 64 read beats returned", name, r_beats);
+
+    // bursts to the region now wait at their channel, and one to the other region waits behind
+    handles.push_back(cluster.start_burst(inst, 0, base + 21'h1000, 4));
+    names.push_back("read of the region during the flip");
+    handles.push_back(cluster.start_burst(inst, 1, base + 21'h1400, 2));
+    names.push_back("write to the region during the flip");
+    handles.push_back(cluster.start_burst(inst, 0, next_base + 21'h1000, 8));
+    names.push_back("read of another region during the flip");
+    home.wait_cycles(300);
+    cluster.set_w_pace(inst, 100);
+
+    wait_flip(inst, status, 40000);
+    if (!(status[1] && !status[2])) fail($sformatf("flip ended with status %h", status));
+    else home.instance_owner_changed(inst, region, code);
+    if (home.owner_of_region(region) != inst)
+      fail($sformatf("home holds region %0d as owned by %0d", region, home.owner_of_region(region)));
+
+    waited = 0;
+    foreach (handles[i]) begin
+      do begin
+        cluster.burst_state(handles[i], w_beats, r_beats, done, err);
+        if (!done) home.wait_cycles(1);
+        waited++;
+      end while (!done && waited < 20000);
+      if (!done) fail($sformatf("%s never completed", names[i]));
+      else if (err) fail($sformatf("%s answered with an error", names[i]));
+    end
+
+    // the region goes back to the home
+    flip(inst, region, OwnerHome, 1'b0);
+    wait_quiet();
+    home.print_stats();
+  endtask
+
+endclass
+
 task chc_home::run_home_test(string name, output bit handled);
   chc_home_test test;
   handled = 1;
@@ -665,6 +905,14 @@ task chc_home::run_home_test(string name, output bit handled);
     end
     "reset_region_owner": begin
       chc_test_reset_region_owner t = new(this);
+      test = t;
+    end
+    "flip_window": begin
+      chc_test_flip_window t = new(this);
+      test = t;
+    end
+    "flip_bursts": begin
+      chc_test_flip_bursts t = new(this);
       test = t;
     end
     default: handled = 0;
