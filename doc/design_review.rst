@@ -131,8 +131,7 @@ Findings
      - medium
      - A fill starts only in the cycle in which S0 of its bank takes it, the fill buffer is read
        off that grant, and at most one fill is offered per cycle.
-     - Assertion ``OneFillBufferRead`` in ``chc_dcc``. Test with fills and snoops meeting in one
-       bank (planned).
+     - Assertion ``OneFillBufferRead`` in ``chc_dcc`` and bank unit run ``bank.fill_snoop``.
 
 
 Later reading
@@ -149,7 +148,7 @@ Each is settled in the specification.
      - Failing case
      - Severity
      - Fix
-     - Assertion ``OneFillBufferRead`` in ``chc_dcc`` and bank unit run ``bank.fill_snoop``.
+     - Covered by
    * - DR-14
      - A flip blocks its region while a write burst to the region has issued only some of its
        beats. The drain step waits for the burst, whose remaining beats are held by the block, so
@@ -157,16 +156,18 @@ Each is settled in the specification.
      - high
      - Bursts accepted before the block issue all their beats. New bursts that touch the region
        are held at AR and AW.
-     - Flip test with a multi-beat write burst to the region in progress when the flip starts
-       (planned).
+     - Top-level run ``top.flip_bursts`` (a 4-beat write to the region with two beats sent when
+       the flip starts, 16-beat writes and 64-beat reads to the region and to another region in
+       flight, and new bursts to both regions during the flip).
    * - DR-15
      - The home refuses a RegionClaim, and the instance still records itself as the owner of the
        region.
      - high
      - On a RegionAck error the owner table is left unchanged and the flip ends with its error
        status.
-     - Top-level run ``top.region_flip`` (a refused claim ends with the error status and the
-       home keeps its owner). Reading back the instance's owner table (planned).
+     - Top-level run ``top.region_flip`` (a refused claim ends with the error status, the home
+       keeps its owner, and the whole owner table of the refused instance reads the same over APB
+       before and after).
    * - DR-16
      - After a reset an instance sees all regions as the home's and can take lines of a region
        that another instance owns.
@@ -193,3 +194,33 @@ Each is settled in the specification.
        releases its own place in S2.
      - Bank unit run ``bank.secondaries``. A read joining between the fill's S0 and S2 with the
        response queue full (planned).
+
+
+Findings in the RTL
+===================
+
+The cases below were found in the RTL after the reviews above, and the specification was brought
+in line with the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-19
+     - A flip of region R matches lines on address bits [30:21] only. The walk evicts home lines
+       outside the window whose bits [30:21] equal R, and the port holds their bursts and every
+       burst that starts in the last 16 KiB of region R-1. A cluster stream that misses on such
+       lines keeps trackers and table entries busy, so the drain and retire steps can wait as
+       long as the stream lasts.
+     - high
+     - Every region match compares bits [47:21] with the window base and region, which the
+       sequencer registers at the start. The port holds only bursts that start in R, because a
+       legal burst does not cross a 4 KiB page. The tracker and table flags leave from flops.
+     - Top-level run ``top.flip_window`` (accesses to both kinds of line complete during the flip
+       and are not evicted, and ``FLIP_COUNT`` holds only the region's lines). Bank unit run
+       ``bank.flush`` and tracker and table unit runs ``trk.random`` (lines of another window).

@@ -948,10 +948,16 @@ sets ``BUSY`` and runs the flip in the steps below, which ``STEP`` shows. A writ
 ``FLIP_CTRL`` without ``START`` only changes ``REGION`` and ``OWNER``, and a running flip keeps
 the values with which it started.
 
+A line, tracker, table entry or burst belongs to the region when bits [47:21] of its address equal
+``hbm_base_i`` followed by ``REGION``. An address outside the window whose bits [30:21] equal
+``REGION`` is not in the region, and neither is any address of a neighbouring region.
+
 1. A flip started during the init walk waits for the walk to end (step 1).
-2. The port stops accepting ARs and AWs whose burst touches the region. It then waits until the
-   read beats and write bursts that were outstanding when the block began have their responses, and
-   the trackers of the region have retired (step 2).
+2. The port stops accepting ARs and AWs whose start address is in the region. It then waits until
+   the read beats and write bursts that were outstanding when the block began have their
+   responses, and the trackers of the region have retired (step 2). A burst accepted before the
+   block keeps taking its W beats and issuing its beats, so the wait ends once the master has
+   sent them.
 3. All sets of all banks are walked, and each line of the region is evicted. A dirty line is
    written back (DirtyEvict for a home line, HBM write for a local line) and a clean line is
    invalidated (CleanEvict for a home line, dropped for a local line) (step 3).
@@ -1042,10 +1048,15 @@ the order is free, either order is correct and a checker must accept both.
        any order.
    * - A flip and cluster traffic to its region
      - Bursts accepted before the block issue all their beats under the old owner. Later ARs and AWs
-       that touch the region wait at their channel until the flip ends and then see the new owner.
-       Snoops are answered normally during the flip.
+       that start in the region wait at their channel until the flip ends and then see the new
+       owner. Snoops are answered normally during the flip.
    * - A flip and traffic to other regions
-     - Not affected, except behind a burst held at the head of its channel.
+     - Not affected, except behind a burst held at the head of its channel. This includes lines
+       outside the window whose bits [30:21] equal the region and the lines of the regions on
+       either side.
+   * - A flip and an INCR burst that crosses a 4 KiB boundary into its region
+     - The burst breaks the AXI4 rules and is not held, because it starts outside the region. The
+       outcome of its beats in the region is undefined.
    * - A flip start while a flip is running
      - Refused with PSLVERR. The running flip goes on.
    * - A flip started during the init walk
