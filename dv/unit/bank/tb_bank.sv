@@ -30,6 +30,15 @@ module tb_bank;
     cycle <= cycle + 1;
   end
 
+  // a fill of the line of the cluster operation in S1, and a read joining a tracker in the
+  // cycle in which the fill of its line enters S0
+  assign vif.fill_behind_s1 = vif.fill.valid && u_dut.s1_valid_q &&
+      (u_dut.s1_q.kind == chc_bank_pkg::OpCluster) && (u_dut.s1_q.line == vif.fill.line);
+  assign vif.join_at_fill = u_dut.s2_valid_q && (u_dut.s2_q.kind == chc_bank_pkg::OpCluster) &&
+      !u_dut.s2_q.write && (vif.trk_update.cmd == TrkAppend) && vif.fill_take &&
+      (vif.fill.line == u_dut.s2_q.line);
+  assign vif.rsp_reserved = 4'(u_dut.u_rspq.reserved_q);
+
   chc_bank #(
       .Sets     (Sets),
       .BankIndex(BankIndex)

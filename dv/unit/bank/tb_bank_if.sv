@@ -37,4 +37,9 @@ interface tb_bank_if
   wbt_update_t   wbt_update;
   victim_t       victim;
 
+  // inside the bank, so that a test can show that it built its window
+  logic          fill_behind_s1;
+  logic          join_at_fill;
+  logic [3:0]    rsp_reserved;
+
 endinterface

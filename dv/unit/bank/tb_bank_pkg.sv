@@ -1190,6 +1190,61 @@ package tb_bank_pkg;
       sb.watch_line = '1;
     endtask
 
+    // a read of a line whose fill is offered while the read is in S1, with the response queue
+    // one place short of full: the fill waits a cycle, the read joins the tracker in S2 as the
+    // fill enters S0, and the fill answers both reads from the one place that it reserves
+    task automatic test_rsp_window();
+      line_t cached[chc_bank_pkg::RspQueueDepth-2];
+      int unsigned windows;
+      int unsigned deferred;
+      bit watching;
+      windows = 0;
+      deferred = 0;
+      watching = 1'b1;
+      foreach (cached[i]) begin
+        cached[i] = line_at(2 + i % 2, 120 + i);
+        push_op(1'b1, cached[i], 0);
+      end
+      wait_idle(5);
+      fork
+        while (watching) begin
+          @(posedge vif.clk);
+          deferred += vif.fill_behind_s1;
+          windows += vif.join_at_fill && (vif.rsp_reserved == chc_bank_pkg::RspQueueDepth - 1);
+        end
+      join_none
+      for (int unsigned delay = 0; delay < 8; delay++) begin
+        line_t line;
+        line = line_at(4, 130 + delay);
+        cfg_fill_gate = 1'b0;
+        push_op(1'b0, line, 1);
+        repeat (cfg_go_max + 10) @(posedge vif.clk);
+
+        // hits take all places but two, and the response bus stalls
+        rsp_hold = 1'b1;
+        foreach (cached[i]) begin
+          push_op(1'b0, cached[i], 0);
+        end
+        while (ops.size() != 0) @(posedge vif.clk);
+        repeat (10) @(posedge vif.clk);
+        push_op(1'b0, line, 0);
+        repeat (delay) @(negedge vif.clk);
+        cfg_fill_gate = 1'b1;
+        repeat (30) @(posedge vif.clk);
+        rsp_hold = 1'b0;
+        wait_idle(5);
+      end
+      watching = 1'b0;
+      $display("response queue window: %0d fills waited on S1, %0d joins as the fill entered S0",
+               deferred, windows);
+      if (deferred == 0) begin
+        fail("no fill was offered while a read of its line was in S1");
+      end
+      if (windows == 0) begin
+        fail("no read joined a tracker as its fill entered S0 with one free response place");
+      end
+    endtask
+
     // a fill and snoops meeting in one bank
     task automatic test_fill_snoop();
       line_t cached [4];
@@ -1743,6 +1798,7 @@ package tb_bank_pkg;
             "same_set": test_same_set();
             "secondaries": test_secondaries();
             "fill_snoop": test_fill_snoop();
+            "rsp_window": test_rsp_window();
             "snoop_rules": test_snoop_rules();
             "all_pending": test_all_pending();
             "flush": test_flush();
