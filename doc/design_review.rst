@@ -192,8 +192,9 @@ Each is settled in the specification.
      - high
      - A fill's whole list shares one response queue entry, and a read that joins a tracker
        releases its own place in S2.
-     - Bank unit run ``bank.secondaries``. A read joining between the fill's S0 and S2 with the
-       response queue full (planned).
+     - Bank unit runs ``bank.secondaries`` and ``bank.rsp_window`` (a fill offered while a read
+       of its line is in S1, with one response queue place left). Assertions ``NoOverflow`` and
+       ``EntriesReserved`` in ``chc_bank_rspq``.
 
 
 Findings in the RTL

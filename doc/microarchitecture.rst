@@ -159,8 +159,10 @@ respond, which is a read, a write or a fill, so S4 does not wait. A rejected ope
 place when it is rejected. An operation that allocates a tracker or joins its list releases its
 place in S2, because the fill will answer it. A fill takes one place, and its entry holds its
 whole list (up to five requests) and the merged line. The entry is unrolled onto the response bus
-at one request per cycle. A read that joins a tracker after the tracker's fill entered S0 is
-therefore answered from the fill's entry without a place of its own.
+at one request per cycle. A fill is not taken into S0 while S1 holds an operation of its set, so
+the last read that can join the list is in S2 in the cycle in which the fill enters S0. The fill
+takes the list in its own S2 and answers that read from its entry, while the read gives back its
+own place, so the queue never holds more entries than it has reserved places.
 
 
 Allocation
