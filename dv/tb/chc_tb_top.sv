@@ -107,7 +107,22 @@ module chc_tb_top;
     assign tag_obs[i] = u_dcc.tag_obs;
 
     chc_link_checker #(.Instance(i)) u_link_checker (.link(u_link_if));
+
+    chc_event_monitor u_events (
+        .clk_i (clk),
+        .rst_ni(u_link_if.rst_n)
+    );
   end
+
+  // one line per event, summed over the instances
+  function automatic void print_events();
+    for (int unsigned e = 0; g_dcc[0].u_events.name_of(e) != ""; e++) begin
+      longint unsigned total;
+      total = g_dcc[0].u_events.count_of(e) + g_dcc[1].u_events.count_of(e) +
+          g_dcc[2].u_events.count_of(e) + g_dcc[3].u_events.count_of(e);
+      $display("EVENT %s %0d", g_dcc[0].u_events.name_of(e), total);
+    end
+  endfunction
 
   chc_state_checker #(
       .Sets     (Sets),
@@ -152,6 +167,7 @@ module chc_tb_top;
     home.reset_all(10);
 
     env.run_test(test_name);
+    print_events();
     if (env.error_count() == 0 && home.error_count() == 0) begin
       $display("TEST %s SEED %0d PASSED", test_name, seed);
     end else if (env.error_count() != 0) begin
@@ -171,6 +187,7 @@ module chc_tb_top;
     void'($value$plusargs("TIMEOUT=%d", timeout));
     repeat (timeout) @(posedge clk);
     if (home != null) home.dump();
+    print_events();
     $display("TEST %s SEED %0d FAILED (watchdog after %0d cycles)", test_name, seed, timeout);
     $error("watchdog after %0d cycles", timeout);
     $finish;

@@ -5,4 +5,5 @@ chc_home_pkg.sv
 chc_env_pkg.sv
 chc_link_checker.sv
 chc_state_checker.sv
+chc_event_monitor.sv
 chc_tb_top.sv
