@@ -5,6 +5,10 @@ Each line of a list file is: suite top filelists test seed [plusargs...]
 where filelists is a comma-separated list of .f files (paths inside a .f
 are relative to the .f). A run passes only when the simulator exits 0 and
 the log holds "TEST <test> ... PASSED" and no FAILED line.
+
+Top-level runs print one "EVENT <name> <count>" line per event point. The
+counts of all runs are summed into a table, and --require-events fails the
+list when any point stays at zero.
 """
 
 import argparse
@@ -83,10 +87,37 @@ def run_one(run, args):
     passed_line = re.search(rf"^TEST {re.escape(run['test'])}\b.*PASSED", text, re.M)
     failed_line = re.search(r"^TEST .*FAILED", text, re.M)
     measures = re.findall(r"^MEASURE .*$", text, re.M)
+    events = {}
+    for event, count in re.findall(r"^EVENT (\S+) (\d+)$", text, re.M):
+        events[event] = events.get(event, 0) + int(count)
     ok = code == 0 and passed_line is not None and failed_line is None
     if not ok and not reason:
         reason = "FAILED line" if failed_line else "no PASSED line"
-    return name, ok, reason, elapsed, log_path, measures
+    return name, ok, reason, elapsed, log_path, measures, events
+
+
+def report_events(per_run, require):
+    """Print the summed event table; return the names that no run reached."""
+    totals = {}
+    reached = {}
+    for events in per_run.values():
+        for event, count in events.items():
+            totals[event] = totals.get(event, 0) + count
+            reached[event] = reached.get(event, 0) + (1 if count else 0)
+    if not per_run:
+        if require:
+            print("events: no run reported EVENT lines")
+            return ["(none reported)"]
+        return []
+    width = max(len(event) for event in totals)
+    print(f"event counts over {len(per_run)} runs")
+    print(f"  {'event':<{width}} {'total':>10} {'runs':>5}")
+    for event in totals:
+        print(f"  {event:<{width}} {totals[event]:>10} {reached[event]:>5}")
+    missing = [event for event in totals if totals[event] == 0]
+    if missing:
+        print(f"events at zero over the whole list: {' '.join(missing)}")
+    return missing
 
 
 def main():
@@ -103,6 +134,11 @@ def main():
     parser.add_argument("--only", default=None, help="regular expression on run names")
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--root", default=".")
+    parser.add_argument(
+        "--require-events",
+        action="store_true",
+        help="fail when an event point is zero over all runs",
+    )
     args = parser.parse_args()
     args.random_init_suites = dict(
         pair.split(":", 1) for pair in filter(None, args.random_init_suites.split(","))
@@ -125,10 +161,13 @@ def main():
                     known.add(line)
 
     passed = failed = known_failed = 0
+    events_per_run = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, run, args) for run in runs]
         for future in concurrent.futures.as_completed(futures):
-            name, ok, reason, elapsed, log_path, measures = future.result()
+            name, ok, reason, elapsed, log_path, measures, events = future.result()
+            if events:
+                events_per_run[name] = events
             for measure in measures:
                 print(f"  {name}: {measure}")
             if ok:
@@ -143,8 +182,12 @@ def main():
                 print(f"FAIL {name} {elapsed:.0f}s: {reason} ({log_path})")
             sys.stdout.flush()
 
+    missing = report_events(events_per_run, args.require_events)
     print(f"known failures, listed in the README: {known_failed}")
     print(f"{passed} passed, {failed} failed")
+    if args.require_events and missing:
+        print(f"FAIL events: {len(missing)} event points never reached")
+        return 1
     return 1 if failed else 0
 
 
