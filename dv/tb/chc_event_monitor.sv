@@ -263,8 +263,7 @@ module chc_event_monitor
       unit_counts[EvSlverrForeignRegion] += u_dcc.u_port.u_issue.lookup_valid_q &&
           !u_dcc.u_port.u_issue.lookup_illegal_q && u_dcc.u_port.u_issue.foreign;
       unit_counts[EvSlverrGoErr] += u_dcc.u_mshr.rsp_valid_i && u_dcc.u_mshr.rsp_is_go_err;
-      unit_counts[EvSlverrHbmRead] += u_dcc.u_mshr.hbm_rdata_take &&
-          u_dcc.u_mshr.hbm_rdata_i.err;
+      unit_counts[EvSlverrHbmRead] += u_dcc.u_mshr.hbm_rdata_take && u_dcc.u_mshr.hbm_rdata_i.err;
 
       unit_counts[EvApbRead] += apb_access && !u_dcc.apb_pwrite_i;
       unit_counts[EvApbWrite] += apb_access && u_dcc.apb_pwrite_i;

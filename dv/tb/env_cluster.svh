@@ -46,8 +46,17 @@ class chc_env_cluster extends chc_cluster_api;
   endtask
 
   virtual function int start_burst(int inst, bit write, addr_t addr, int unsigned beats);
-    chc_axi_txn t = env.burst_txn(write, {addr[AddrWidth-1:LineOffsetWidth], 6'b0}, beats - 1, 6,
-                                  BurstIncr, axi_id_t'($urandom_range(AxiIds - 1)));
+    chc_axi_txn t = env.burst_txn(
+        write,
+        {
+          addr[AddrWidth-1:LineOffsetWidth], 6'b0
+        },
+        beats - 1,
+        6,
+        BurstIncr,
+        axi_id_t'($urandom_range(
+            AxiIds - 1))
+    );
     t.lenient = 1;
     env.agent[inst].submit(t);
     bursts.push_back(t);

@@ -481,7 +481,8 @@ class chc_test_region_flip extends chc_home_test;
       waited += 8;
       home.apb_read(inst, FlipStatus, status, slverr);
     end while (status[0] && waited < limit);
-    if (status[0]) fail($sformatf("flip in instance %0d still running after %0d cycles", inst, limit));
+    if (status[0])
+      fail($sformatf("flip in instance %0d still running after %0d cycles", inst, limit));
   endtask
 
   task body();
@@ -858,7 +859,8 @@ class chc_test_flip_bursts extends chc_test_region_flip;
     if (!(status[1] && !status[2])) fail($sformatf("flip ended with status %h", status));
     else home.instance_owner_changed(inst, region, code);
     if (home.owner_of_region(region) != inst)
-      fail($sformatf("home holds region %0d as owned by %0d", region, home.owner_of_region(region)));
+      fail($sformatf("home holds region %0d as owned by %0d", region, home.owner_of_region(region)
+           ));
 
     waited = 0;
     foreach (handles[i]) begin

@@ -1198,7 +1198,7 @@ package tb_bank_pkg;
       int unsigned windows;
       int unsigned deferred;
       bit watching;
-      windows = 0;
+      windows  = 0;
       deferred = 0;
       watching = 1'b1;
       foreach (cached[i]) begin
