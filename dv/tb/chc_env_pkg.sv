@@ -11,6 +11,7 @@ package chc_env_pkg;
   `include "env_model.svh"
   `include "env_txn.svh"
   `include "env_agent.svh"
+  `include "env_race.svh"
   `include "env_env.svh"
   `include "env_cluster.svh"
   `include "env_tests.svh"

@@ -63,6 +63,10 @@ class chc_env_observer extends chc_home_observer;
     env.agent[inst].allow_error(line);
   endfunction
 
+  virtual function void stale_writeback(int inst, line_t line, bit dirty);
+    env.race.stale(dirty);
+  endfunction
+
 endclass
 
 class chc_env;
@@ -72,6 +76,7 @@ class chc_env;
   chc_axi_agent agent[Devices];
   chc_env_observer observer;
   chc_env_cluster cluster;
+  chc_race_monitor race;
   string test_name;
   int unsigned seed;
   bit started;
@@ -90,6 +95,7 @@ class chc_env;
     model = new(home);
     model.hbm_base = home.cfg.hbm_base;
     foreach (agent[i]) agent[i] = new(i, axi[i], model);
+    race = new(axi, home.vif, model);
     observer = new(this);
     home.add_observer(observer);
     cluster = new(this);
@@ -117,6 +123,7 @@ class chc_env;
     end
     fork
       tick();
+      race.run();
     join_none
   endtask
 
@@ -360,6 +367,7 @@ class chc_env;
     home.print_stats();
     $display("model: %0d reads checked, %0d bytes, %0d racing bytes, %0d errors, %0d cycles",
              model.reads_checked, model.bytes_checked, model.races_seen, model.errors, model.now);
+    race.report();
   endfunction
 
   // measurement, in lines per cycle between two completions well inside the
@@ -388,14 +396,17 @@ class chc_env;
     if (test == null) begin
       bit handled;
       wait_reset_done();
+      race.begin_traffic();
       home.run_home_test(name, handled);
       if (!handled) model.error($sformatf("no test named %s", name));
     end else begin
       test.configure();
       wait_reset_done();
+      race.begin_traffic();
       test.body();
     end
     drain();
+    race.end_traffic();
     if (test != null) test.finish();
     drain();
     report();

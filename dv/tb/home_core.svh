@@ -445,6 +445,8 @@ class chc_home;
                          "device %0d: DirtyEvict for line %h that it shares", dev, txn.line));
         end else begin
           count(txn.kind == TxDirtyEvict ? "stale_dirty" : "stale_clean");
+          foreach (observers[i])
+          observers[i].stale_writeback(dev, txn.line, txn.kind == TxDirtyEvict);
         end
         set_dir(txn.line, entry);
         void'(send_rsp(dev, RspWbAck, GrantS, 1'b0, txn.tag, txn.line, 1'b0));

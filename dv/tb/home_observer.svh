@@ -29,6 +29,10 @@ virtual class chc_home_observer;
   virtual function void hbm_error(int inst, bit write, line_t line);
   endfunction
 
+  // an eviction from a device that the directory no longer holds, acknowledged and dropped
+  virtual function void stale_writeback(int inst, line_t line, bit dirty);
+  endfunction
+
   // the home's own view of a region: NoOwner (-1) for the home, else the instance
   virtual function void region_owner_changed(region_t region, int owner);
   endfunction
