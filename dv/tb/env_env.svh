@@ -82,6 +82,8 @@ class chc_env;
   bit started;
 
   // host agent traffic in flight
+  bit chasing;
+  longint chased;
   chc_host_op host_ops[$];
   longint host_read_ops;
   longint host_write_ops;
@@ -231,6 +233,33 @@ class chc_env;
         host_read(line, d);
       end
       wait_cycles($urandom_range(max_gap));
+    end
+  endtask
+
+  // host accesses to lines whose eviction was just sent, so that the home snoops them while the
+  // writeback is still pending. A chaser acts in the cycle it sees the eviction, because the home
+  // takes the eviction after its inbound latency and a later host access finds the line gone.
+  // Writes reach sharers as well, so most chases write.
+  task run_chaser(chc_stream_cfg cfg, int unsigned pct, int unsigned write_pct);
+    chasing = 1;
+    while (chasing) begin
+      line_t line;
+      @(posedge axi[0].clk_i);
+      if (race.recent_count == chased) continue;
+      chased = race.recent_count;
+      if ($urandom_range(99) >= pct) continue;
+      line = race.recent[race.recent.size()-1];
+      if ($urandom_range(99) < write_pct) begin
+        data_t d;
+        strb_t s = '1;
+        for (int w = 0; w < DataWidth / 32; w++) d[w*32+:32] = $urandom();
+        if ($urandom_range(99) < cfg.partial_pct)
+          for (int w = 0; w < StrbWidth / 32; w++) s[w*32+:32] = $urandom();
+        host_write(line, d, s);
+      end else begin
+        data_t d;
+        host_read(line, d);
+      end
     end
   endtask
 

@@ -20,6 +20,7 @@ class chc_race_monitor;
   // evictions seen on REQ, for traffic that chases them
   line_t recent[$];
   int unsigned recent_depth = 32;
+  longint recent_count;
 
   // counts
   longint miss_meets[Devices];
@@ -38,8 +39,8 @@ class chc_race_monitor;
   longint meets_at_end;
 
   function new(virtual chc_axi_if axi[Devices], virtual chc_link_if link[Devices], chc_model model);
-    this.axi = axi;
-    this.link = link;
+    this.axi   = axi;
+    this.link  = link;
     this.model = model;
   endfunction
 
@@ -57,7 +58,7 @@ class chc_race_monitor;
     forever begin
       @(posedge axi[0].clk_i);
       cycle++;
-      for (int dev = 0; dev < Devices; dev++) sample(dev);
+      for (int dev = 0; dev < Devices; dev++) observe(dev);
     end
   endtask
 
@@ -69,7 +70,7 @@ class chc_race_monitor;
   endfunction
 
   // the device applies an RSP before a SNP of the same cycle, so a WbAck ends the window first
-  function void sample(int dev);
+  function void observe(int dev);
     if (axi[dev].rst_ni !== 1'b1) begin
       aw_beat_line[dev].delete();
       aw_beat_access[dev].delete();
@@ -92,10 +93,11 @@ class chc_race_monitor;
       ReqCleanEvict, ReqDirtyEvict: begin
         if (req.op == ReqDirtyEvict) evict_dirty++;
         else evict_clean++;
-        pending[dev][line] = 1;
+        pending[dev][line]   = 1;
         entry_line[dev][tag] = line;
         granted_s[dev].delete(line);
         recent.push_back(line);
+        recent_count++;
         if (recent.size() > recent_depth) void'(recent.pop_front());
       end
       ReqRdShared, ReqRdOwn: begin
@@ -126,7 +128,7 @@ class chc_race_monitor;
         end
       end
       RspGoErr: tracker_line[dev].delete(tag);
-      default: ;
+      default:  ;
     endcase
   endfunction
 
@@ -220,7 +222,11 @@ class chc_race_monitor;
     else if (seen * period < cycles * Devices)
       model.error($sformatf(
                   "%s: %0d misses and snoops met a pending writeback in %0d cycles, expected at least %0d",
-                  test, seen, cycles, (cycles * Devices + period - 1) / period));
+                  test,
+                  seen,
+                  cycles,
+                  (cycles * Devices + period - 1) / period
+                  ));
   endfunction
 
   function void report();

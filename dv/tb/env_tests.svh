@@ -47,6 +47,26 @@ virtual class chc_test;
     end
   endfunction
 
+  // blocks of one line per bank, with tags that differ and the same set, so that a block per
+  // tag puts one line of each tag in every bank; one tag in four lies in the hbm window
+  function void add_hot_tags(ref addr_t blocks[$], input int unsigned set_list[$],
+                             int unsigned first_tag, int unsigned tags);
+    addr_t  host = host_area();
+    addr_t  window = window_area();
+    longint stride = longint'(Banks) * TbSets * 64;
+    foreach (set_list[s])
+    for (int unsigned k = first_tag; k < first_tag + tags; k++)
+    blocks.push_back(
+        (k % 4 == 3 ? window : host) + longint'(set_list[s]) * Banks * 64 + longint'(k) * stride);
+  endfunction
+
+  // sets spread over the set index, taken from the set count so that Sets=16 aliases as well
+  function void pick_sets(ref int unsigned set_list[$], input int unsigned count);
+    int unsigned first = $urandom_range(TbSets - 1);
+    for (int unsigned s = 0; s < count; s++)
+    set_list.push_back((first + s * (TbSets / count)) % TbSets);
+  endfunction
+
   // lines that differ only above bit 16 share one set of one bank
   function void add_set_group(chc_stream_cfg cfg, addr_t area, int unsigned lines);
     addr_t base = area + (longint'($urandom_range(1023)) << LineOffsetWidth);
@@ -102,17 +122,30 @@ virtual class chc_test;
 
   // every line of the set read by the host once all traffic has ended, so
   // that lost or stale dirty data shows
-  task read_back(chc_stream_cfg cfg);
+  task read_back(chc_stream_cfg cfg, int unsigned threads = 1);
     bit done[line_t];
+    line_t lines[$];
     foreach (cfg.blocks[i])
       for (int unsigned offset = 0; offset < cfg.block_bytes; offset += 64) begin
         addr_t a = cfg.blocks[i] + offset;
         line_t line = a[AddrWidth-1:LineOffsetWidth];
-        data_t data;
         if (done.exists(line)) continue;
         done[line] = 1;
-        env.host_read(line, data);
+        lines.push_back(line);
       end
+    fork
+      begin
+        for (int unsigned t = 0; t < threads; t++)
+        fork
+          automatic int unsigned first = t;
+          for (int unsigned n = first; n < lines.size(); n += threads) begin
+            data_t data;
+            env.host_read(lines[n], data);
+          end
+        join_none
+        wait fork;
+      end
+    join
   endtask
 
   // the stream must have reached the protocol cases that it was made for
@@ -212,8 +245,15 @@ class chc_test_smoke extends chc_test;
   endtask
 endclass
 
+// a few sets of every bank, each with more tags than ways, shared by the four instances and the
+// host. Each instance also has private tags on the same sets, which push the shared lines out
+// while other agents still want them.
 class chc_test_hot_set extends chc_test;
   chc_stream_cfg cfg;
+  chc_stream_cfg streams[Devices];
+  int unsigned set_list[$];
+  int unsigned tags;
+  int unsigned private_tags;
 
   function new(chc_env env);
     super.new(env);
@@ -221,26 +261,61 @@ class chc_test_hot_set extends chc_test;
 
   virtual function void configure();
     cfg = new;
-    cfg.block_bytes = 256;
-    add_blocks(cfg, host_area(), 6);
-    add_blocks(cfg, window_area(), 2);
-    cfg.write_pct = 50;
+    cfg.block_bytes = Banks * 64;
+    pick_sets(set_list, pick('{1, 2, 2, 3}));
+    tags = pick('{24, 32, 40});
+    private_tags = pick('{6, 8, 12});
+    add_hot_tags(cfg.blocks, set_list, 0, tags);
+    cfg.write_pct = 40;
     cfg.lock_pct = 5;
     cfg.partial_pct = 30;
     cfg.zero_strobe_pct = 5;
     cfg.stray_strobe_pct = 5;
     cfg.illegal_pct = 1;
-    cfg.txns = scaled(1000);
+    cfg.txns = scaled(800);
+    foreach (streams[i]) begin
+      streams[i] = copy_cfg(cfg);
+      streams[i].id_count = pick('{64, 64, 8, 2});
+      add_hot_tags(streams[i].other_blocks, set_list, tags + i * private_tags, private_tags);
+      streams[i].other_pct = 30;
+    end
+    $display("hot set: sets %p of %0d per bank, %0d shared and %0d private tags on each", set_list,
+             TbSets, tags, private_tags);
     foreach (env.agent[i]) vary_agent(i);
   endfunction
 
   virtual task body();
-    run_all(cfg, 1, 2, 30);
+    fork
+      env.run_chaser(cfg, 70, 60);
+      env.run_chaser(cfg, 70, 60);
+    join_none
+    fork
+      begin
+        foreach (env.agent[i]) begin
+          automatic int inst = i;
+          fork
+            env.run_stream(inst, streams[inst]);
+          join_none
+        end
+        for (int k = 0; k < 2; k++)
+        fork
+          env.run_host(cfg, cfg.txns / 6, 30);
+        join_none
+        wait fork;
+      end
+    join
+    env.chasing = 0;
   endtask
 
   virtual task finish();
-    read_back(cfg);
-    expect_links(1, 0);
+    chc_stream_cfg all = new;
+    all.block_bytes = cfg.block_bytes;
+    all.blocks = cfg.blocks;
+    foreach (streams[i])
+      foreach (streams[i].other_blocks[k]) all.blocks.push_back(streams[i].other_blocks[k]);
+    read_back(all, 8);
+    expect_links(1, 1);
+    env.race.expect_rate(env.test_name, 500);
   endtask
 endclass
 
