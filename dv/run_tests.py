@@ -1,10 +1,13 @@
 #!/usr/bin/env python3
 """Run the regression list in parallel and print one line per run.
 
-Each line of a list file is: suite top filelists test seed [plusargs...]
+Each line of a list file is: suite top filelists test seed [options...]
 where filelists is a comma-separated list of .f files (paths inside a .f
-are relative to the .f). A run passes only when the simulator exits 0 and
-the log holds "TEST <test> ... PASSED" and no FAILED line.
+are relative to the .f). An option +define+NAME=VALUE defines a macro for
+the whole build, and any other option is a plusarg of the run. Run names
+(suite.test.seed) must be unique, so runs of another build get a suite of
+their own. A run passes only when the simulator exits 0 and the log holds
+"TEST <test> ... PASSED" and no FAILED line.
 """
 
 import argparse
@@ -28,6 +31,10 @@ def parse_list(path):
             if len(words) < 5:
                 sys.exit(f"{path}:{number}: expected suite top filelists test seed")
             suite, top, filelists, test, seed = words[:5]
+            defines = [w for w in words[5:] if w.startswith("+define+")]
+            for word in defines:
+                if not re.fullmatch(r"\+define\+[A-Za-z_]\w*(=\S+)?", word):
+                    sys.exit(f"{path}:{number}: malformed define {word}")
             runs.append(
                 dict(
                     suite=suite,
@@ -35,11 +42,21 @@ def parse_list(path):
                     filelists=filelists.split(","),
                     test=test,
                     seed=int(seed),
-                    plusargs=words[5:],
+                    defines=defines,
+                    plusargs=[w for w in words[5:] if not w.startswith("+define+")],
                     where=f"{path}:{number}",
                 )
             )
     return runs
+
+
+def check_names(runs):
+    seen = {}
+    for run in runs:
+        name = f"{run['suite']}.{run['test']}.{run['seed']}"
+        if name in seen:
+            sys.exit(f"{run['where']}: run {name} also at {seen[name]}")
+        seen[name] = run["where"]
 
 
 def run_one(run, args):
@@ -53,7 +70,7 @@ def run_one(run, args):
         top=run["top"],
         seed=run["seed"],
         plusargs=plusargs,
-        defines="",
+        defines=" ".join(run["defines"]),
         workdir=workdir,
     )
     if run["suite"] in args.random_init_suites:
@@ -111,6 +128,7 @@ def main():
     runs = []
     for path in args.list:
         runs += parse_list(path)
+    check_names(runs)
     if args.only:
         runs = [r for r in runs if re.search(args.only, f"{r['suite']}.{r['test']}.{r['seed']}")]
     if not runs:
