@@ -41,7 +41,7 @@ elab: | $(BUILD)
 test:
 	@mkdir -p $(BUILD)/test
 	python3 dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' \
-	  --random-init-suites top:chc_dcc,bank:chc_bank,trk:chc_mshr --list dv/regress.txt --known dv/known_failures.txt \
+	  --random-init-suites top:chc_dcc,top16:chc_dcc,bank:chc_bank,trk:chc_mshr --list dv/regress.txt --known dv/known_failures.txt \
 	  --jobs $(JOBS) --out $(BUILD)/test $(if $(ONLY),--only '$(ONLY)')
 
 clean:
