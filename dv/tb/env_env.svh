@@ -63,6 +63,10 @@ class chc_env_observer extends chc_home_observer;
     env.agent[inst].allow_error(line);
   endfunction
 
+  virtual function void stale_writeback(int inst, line_t line, bit dirty);
+    env.race.stale(dirty);
+  endfunction
+
 endclass
 
 class chc_env;
@@ -72,11 +76,14 @@ class chc_env;
   chc_axi_agent agent[Devices];
   chc_env_observer observer;
   chc_env_cluster cluster;
+  chc_race_monitor race;
   string test_name;
   int unsigned seed;
   bit started;
 
   // host agent traffic in flight
+  bit chasing;
+  longint chased;
   chc_host_op host_ops[$];
   longint host_read_ops;
   longint host_write_ops;
@@ -90,6 +97,7 @@ class chc_env;
     model = new(home);
     model.hbm_base = home.cfg.hbm_base;
     foreach (agent[i]) agent[i] = new(i, axi[i], model);
+    race = new(axi, home.vif, model);
     observer = new(this);
     home.add_observer(observer);
     cluster = new(this);
@@ -117,6 +125,7 @@ class chc_env;
     end
     fork
       tick();
+      race.run();
     join_none
   endtask
 
@@ -224,6 +233,33 @@ class chc_env;
         host_read(line, d);
       end
       wait_cycles($urandom_range(max_gap));
+    end
+  endtask
+
+  // host accesses to lines whose eviction was just sent, so that the home snoops them while the
+  // writeback is still pending. A chaser acts in the cycle it sees the eviction, because the home
+  // takes the eviction after its inbound latency and a later host access finds the line gone.
+  // Writes reach sharers as well, so most chases write.
+  task run_chaser(chc_stream_cfg cfg, int unsigned pct, int unsigned write_pct);
+    chasing = 1;
+    while (chasing) begin
+      line_t line;
+      @(posedge axi[0].clk_i);
+      if (race.recent_count == chased) continue;
+      chased = race.recent_count;
+      if ($urandom_range(99) >= pct) continue;
+      line = race.recent[race.recent.size()-1];
+      if ($urandom_range(99) < write_pct) begin
+        data_t d;
+        strb_t s = '1;
+        for (int w = 0; w < DataWidth / 32; w++) d[w*32+:32] = $urandom();
+        if ($urandom_range(99) < cfg.partial_pct)
+          for (int w = 0; w < StrbWidth / 32; w++) s[w*32+:32] = $urandom();
+        host_write(line, d, s);
+      end else begin
+        data_t d;
+        host_read(line, d);
+      end
     end
   endtask
 
@@ -360,6 +396,7 @@ class chc_env;
     home.print_stats();
     $display("model: %0d reads checked, %0d bytes, %0d racing bytes, %0d errors, %0d cycles",
              model.reads_checked, model.bytes_checked, model.races_seen, model.errors, model.now);
+    race.report();
   endfunction
 
   // measurement, in lines per cycle between two completions well inside the
@@ -388,14 +425,17 @@ class chc_env;
     if (test == null) begin
       bit handled;
       wait_reset_done();
+      race.begin_traffic();
       home.run_home_test(name, handled);
       if (!handled) model.error($sformatf("no test named %s", name));
     end else begin
       test.configure();
       wait_reset_done();
+      race.begin_traffic();
       test.body();
     end
     drain();
+    race.end_traffic();
     if (test != null) test.finish();
     drain();
     report();
