@@ -72,6 +72,11 @@ module chc_link_checker
     end
   end
 
+  // a message that a test sends on purpose to a free tracker or entry
+  function automatic bit stray();
+    return chc_home::current != null && chc_home::current.link[Instance].stray_rsp;
+  endfunction
+
   // line requests by tracker and evictions by table entry, until answered
   line_t tracker_line[int];
   int tracker_of[line_t];
@@ -133,16 +138,18 @@ module chc_link_checker
         automatic int tag = int'(link.rsp_msg.tag);
         case (link.rsp_msg.op)
           RspGo, RspGoErr: begin
-            if (!tracker_line.exists(tag)) fail($sformatf("GO for idle tracker %0d", tag));
-            else begin
+            if (!tracker_line.exists(tag)) begin
+              if (!stray()) fail($sformatf("GO for idle tracker %0d", tag));
+            end else begin
               if (tracker_of.exists(tracker_line[tag]) && tracker_of[tracker_line[tag]] == tag)
                 tracker_of.delete(tracker_line[tag]);
               tracker_line.delete(tag);
             end
           end
           RspWbAck: begin
-            if (!entry_line.exists(tag)) fail($sformatf("WbAck for idle entry %0d", tag));
-            else begin
+            if (!entry_line.exists(tag)) begin
+              if (!stray()) fail($sformatf("WbAck for idle entry %0d", tag));
+            end else begin
               if (entry_of.exists(entry_line[tag]) && entry_of[entry_line[tag]] == tag)
                 entry_of.delete(entry_line[tag]);
               entry_line.delete(tag);

@@ -31,6 +31,9 @@ interface chc_link_if
 
   logic link_active;
 
+  // tag writes of the banks, for tests that time a race
+  tag_obs_t [Banks-1:0] tag_obs;
+
   // register port and interrupt
   logic apb_psel;
   logic apb_penable;

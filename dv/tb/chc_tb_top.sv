@@ -105,6 +105,7 @@ module chc_tb_top;
     );
 
     assign tag_obs[i] = u_dcc.tag_obs;
+    assign u_link_if.tag_obs = u_dcc.tag_obs;
 
     chc_link_checker #(.Instance(i)) u_link_checker (.link(u_link_if));
   end

@@ -44,4 +44,8 @@ class chc_env_cluster extends chc_cluster_api;
     while (streams[inst] != 0 || !env.agent[inst].idle()) @(posedge env.axi[0].clk_i);
   endtask
 
+  virtual function void set_r_ready(int inst, int unsigned pct);
+    env.agent[inst].r_ready_pct = pct;
+  endfunction
+
 endclass

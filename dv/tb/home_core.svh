@@ -39,6 +39,13 @@ class chc_home;
   int reset_request[Devices];
   int reset_hold[Devices];
 
+  // answers held back, and lines refused, for the race tests
+  bit hold_grants[Devices];
+  bit hold_wbacks[Devices];
+  chc_home_held held_grants[Devices][$];
+  chc_home_held held_wbacks[Devices][$];
+  bit refuse_line[line_t];
+
   // statistics
   int unsigned snoop_latencies[$];
   longint unsigned stats[string];
@@ -324,6 +331,13 @@ class chc_home;
           "device %0d: %s answered %s for line %h", dev, snoop.op.name(), srsp.op.name(), snoop.line
           ));
     end
+    if (snoop.txn == null) begin
+      snoop.answered = 1;
+      snoop.answer = srsp.op;
+      snoop.has_data = srsp.has_data;
+      snoop.data = srsp.data;
+      return;
+    end
     snoop_done(snoop, srsp.op, srsp.has_data, srsp.data);
   endfunction
 
@@ -408,12 +422,14 @@ class chc_home;
       );
     case (txn.kind)
       TxRdShared, TxRdOwn: begin
-        if (region_refuses(txn.line)) begin
-          if (region_owner[line_region(txn.line)] == dev && !region_busy[line_region(txn.line)])
+        if (region_refuses(txn.line) || refuse_line.exists(txn.line)) begin
+          if (region_refuses(txn.line) && region_owner[line_region(txn.line)] == dev &&
+              !region_busy[line_region(txn.line)])
             report_error($sformatf(
                          "device %0d: home request for line %h of its own region", dev, txn.line));
           count("go_err");
-          void'(send_rsp(dev, RspGoErr, GrantS, 1'b0, txn.tag, txn.line, 1'b1));
+          if (hold_grants[dev]) hold_answer(dev, txn, RspGoErr, GrantS);
+          else void'(send_rsp(dev, RspGoErr, GrantS, 1'b0, txn.tag, txn.line, 1'b1));
           finish(txn);
           return;
         end
@@ -447,7 +463,8 @@ class chc_home;
           count(txn.kind == TxDirtyEvict ? "stale_dirty" : "stale_clean");
         end
         set_dir(txn.line, entry);
-        void'(send_rsp(dev, RspWbAck, GrantS, 1'b0, txn.tag, txn.line, 1'b0));
+        if (hold_wbacks[dev]) hold_answer(dev, txn, RspWbAck, GrantS);
+        else void'(send_rsp(dev, RspWbAck, GrantS, 1'b0, txn.tag, txn.line, 1'b0));
         finish(txn);
       end
 
@@ -625,6 +642,11 @@ class chc_home;
       report_error($sformatf("directory holds device %0d, whose link is down", dev));
       return;
     end
+    for (int i = 0; i < held_grants[dev].size(); i++) begin
+      if (held_grants[dev][i].line == txn.line && !held_grants[dev][i].go_sent)
+        report_error($sformatf("snoop of line %h ahead of its held GO to device %0d", txn.line, dev
+                     ));
+    end
     record.dev = dev;
     record.op = op;
     record.line = txn.line;
@@ -655,12 +677,115 @@ class chc_home;
 
   function void grant(int dev, chc_home_txn txn, grant_e grant_state);
     dat_msg_t data;
-    longint   due = send_rsp(dev, RspGo, grant_state, 1'b0, txn.tag, txn.line, 1'b1);
+    longint   due;
+    if (hold_grants[dev]) begin
+      count(grant_state == GrantE ? "go_e" : "go_s");
+      hold_answer(dev, txn, RspGo, grant_state);
+      return;
+    end
+    due = send_rsp(dev, RspGo, grant_state, 1'b0, txn.tag, txn.line, 1'b1);
     if (!link[dev].active) return;
     data.tag  = txn.tag;
     data.data = mem.read(txn.line);
     link[dev].queue_fdat(data, due, cycle_count);
     count(grant_state == GrantE ? "go_e" : "go_s");
+  endfunction
+
+  // held answers, with the fill data read at the grant as a GO would carry it
+
+  function void hold_answer(int dev, chc_home_txn txn, rsp_op_e op, grant_e grant_state);
+    chc_home_held held = new();
+    held.line = txn.line;
+    held.msg.op = op;
+    held.msg.grant = grant_state;
+    held.msg.err = 1'b0;
+    held.msg.tag = txn.tag;
+    held.has_fill = op == RspGo;
+    held.fill.tag = txn.tag;
+    held.fill.data = mem.read(txn.line);
+    if (op == RspWbAck) held_wbacks[dev].push_back(held);
+    else held_grants[dev].push_back(held);
+  endfunction
+
+  function int find_held(chc_home_held list[$], line_t line);
+    foreach (list[i]) if (list[i].line == line) return i;
+    return -1;
+  endfunction
+
+  function bit grant_held(int dev, line_t line);
+    return find_held(held_grants[dev], line) >= 0;
+  endfunction
+
+  function bit wback_held(int dev, line_t line);
+    return find_held(held_wbacks[dev], line) >= 0;
+  endfunction
+
+  // the GO alone goes out, and its data beat stays held
+  function void release_go(int dev, line_t line);
+    int i = find_held(held_grants[dev], line);
+    if (i < 0 || held_grants[dev][i].go_sent) return;
+    held_grants[dev][i].go_due = send_rsp(dev, held_grants[dev][i].msg.op,
+                                          held_grants[dev][i].msg.grant, 1'b0,
+                                          held_grants[dev][i].msg.tag, line, 1'b1);
+    held_grants[dev][i].go_sent = 1;
+    if (!held_grants[dev][i].has_fill) held_grants[dev].delete(i);
+  endfunction
+
+  function void release_grant(int dev, line_t line);
+    int i = find_held(held_grants[dev], line);
+    chc_home_held held;
+    if (i < 0) return;
+    held = held_grants[dev][i];
+    if (!held.go_sent) begin
+      held.go_due = send_rsp(dev, held.msg.op, held.msg.grant, 1'b0, held.msg.tag, line, 1'b1);
+    end else begin
+      held.go_due = cycle_count + cfg.latency_out();
+    end
+    if (held.has_fill && link[dev].active) link[dev].queue_fdat(held.fill, held.go_due, cycle_count);
+    held_grants[dev].delete(i);
+  endfunction
+
+  function void release_grants(int dev);
+    while (held_grants[dev].size() != 0) release_grant(dev, held_grants[dev][0].line);
+  endfunction
+
+  function void release_wback(int dev, line_t line);
+    int i = find_held(held_wbacks[dev], line);
+    if (i < 0) return;
+    void'(send_rsp(dev, RspWbAck, GrantS, 1'b0, held_wbacks[dev][i].msg.tag, line, 1'b0));
+    held_wbacks[dev].delete(i);
+  endfunction
+
+  function void release_wbacks(int dev);
+    while (held_wbacks[dev].size() != 0) release_wback(dev, held_wbacks[dev][0].line);
+  endfunction
+
+  // messages that no state of the device expects
+  function void inject_rsp(int dev, rsp_msg_t msg);
+    count("injected_rsp");
+    void'(link[dev].queue_rsp(msg, '0, 1'b0, cycle_count, 1'b1));
+  endfunction
+
+  function void inject_fdat(int dev, dat_msg_t msg);
+    count("injected_fdat");
+    link[dev].queue_fdat(msg, cycle_count + cfg.latency_out(), cycle_count);
+  endfunction
+
+  // a snoop outside the directory, whose answer is kept for the test; a reserved opcode has none
+  function chc_home_snoop inject_snoop(int dev, logic [1:0] op, line_t line);
+    chc_home_snoop record = new();
+    snp_msg_t msg;
+    record.dev = dev;
+    record.op = snp_op_e'(op);
+    record.line = line;
+    msg.op = snp_op_e'(op);
+    msg.addr = line;
+    msg.tag = link[dev].alloc_tag();
+    record.tag = msg.tag;
+    if (op != 2'd3) link[dev].snoops[int'(msg.tag)] = record;
+    link[dev].queue_snp(msg, cycle_count);
+    count("injected_snp");
+    return record;
   endfunction
 
   // host agent copies
@@ -800,6 +925,8 @@ class chc_home;
       end
     end
 
+    held_grants[dev].delete();
+    held_wbacks[dev].delete();
     link[dev].clear();
     hbm.port_reset(dev);
   endfunction
@@ -921,5 +1048,7 @@ class chc_home;
   // tests of the home, run in place of the environment's own
 
   extern task run_home_test(string name, output bit handled);
+
+  extern task run_race_test(string name, output bit handled);
 
 endclass

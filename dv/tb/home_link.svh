@@ -42,6 +42,7 @@ class chc_home_link;
   longint rsp_seq_queued;
   longint rsp_seq_sent;
   longint last_go_seq[line_t];
+  bit stray_rsp;
 
   // snoops in flight, by home snoop tag
   chc_home_snoop snoops[int];
@@ -245,6 +246,7 @@ class chc_home_link;
     vif.req_credit  = 1'b0;
     vif.edat_credit = 1'b0;
     vif.srsp_credit = 1'b0;
+    stray_rsp = 1'b0;
     if (!active || vif.link_active !== 1'b1) return;
 
     // an RSP goes out ahead of a SNP of the same cycle, which the device applies first
@@ -259,6 +261,7 @@ class chc_home_link;
             rsp_q[0].msg.tag
             ));
       rsp_seq_sent = rsp_q[0].seq;
+      stray_rsp = rsp_q[0].stray;
       rsp_credits--;
       sent_rsp++;
       void'(rsp_q.pop_front());
@@ -302,9 +305,11 @@ class chc_home_link;
     end
   endfunction
 
-  function longint queue_rsp(rsp_msg_t msg, line_t line, bit is_go, longint cycle);
+  function longint queue_rsp(rsp_msg_t msg, line_t line, bit is_go, longint cycle,
+                            bit stray = 0);
     home_out_rsp_t entry;
     entry.msg = msg;
+    entry.stray = stray;
     entry.due = cycle + cfg.latency_out() + jitter();
     if (entry.due < last_rsp_due) entry.due = last_rsp_due;
     last_rsp_due = entry.due;

@@ -50,4 +50,7 @@ virtual class chc_cluster_api;
 
   pure virtual task wait_traffic(int inst);
 
+  // percent of cycles with RREADY high
+  pure virtual function void set_r_ready(int inst, int unsigned pct);
+
 endclass

@@ -641,6 +641,8 @@ endclass
 
 task chc_home::run_home_test(string name, output bit handled);
   chc_home_test test;
+  run_race_test(name, handled);
+  if (handled) return;
   handled = 1;
   case (name)
     "snoop_latency": begin

@@ -65,6 +65,22 @@ class chc_home_snoop;
   line_t line;
   chc_home_txn txn;
   longint t_sent;
+
+  // the answer to a snoop that a test sent, which has no transaction
+  bit answered;
+  srsp_op_e answer;
+  bit has_data;
+  data_t data;
+endclass
+
+// a GO, GO_ERR or WbAck that the home holds back for a test
+class chc_home_held;
+  line_t line;
+  rsp_msg_t msg;
+  dat_msg_t fill;
+  bit has_fill;
+  bit go_sent;
+  longint go_due;
 endclass
 
 // a message taken from a device, waiting out the inbound latency
@@ -81,6 +97,7 @@ typedef struct {
   longint   due;
   longint   seq;
   rsp_msg_t msg;
+  bit       stray;
 } home_out_rsp_t;
 
 typedef struct {

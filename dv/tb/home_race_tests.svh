@@ -1,0 +1,604 @@
+typedef enum int {
+  RaceReq,
+  RaceSrsp,
+  RaceRsp,
+  RaceFdat,
+  RaceSnp,
+  RaceTag
+} race_event_e;
+
+// one message or tag write seen at an instance
+class chc_race_event;
+  race_event_e kind;
+  longint cycle;
+  req_msg_t req;
+  srsp_msg_t srsp;
+  rsp_msg_t rsp;
+  dat_msg_t fdat;
+  snp_msg_t snp;
+  int bank;
+  tag_obs_t tag;
+  bit old_valid;
+  line_t old_line;
+  line_state_e old_state;
+endclass
+
+// link messages and tag writes of every instance, in cycles counted here
+class chc_race_monitor;
+
+  chc_home home;
+  longint now;
+  bit recording;
+  chc_race_event events[Devices][$];
+  line_t way_line[Devices][longint];
+  line_state_e way_state[Devices][longint];
+
+  function new(chc_home home);
+    this.home = home;
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge home.vif[0].clk_i);
+      now++;
+      for (int dev = 0; dev < Devices; dev++) sample(dev);
+    end
+  endtask
+
+  function longint way_key(int bank, line_t line, way_t way);
+    longint set = longint'(line >> BankWidth) % `CHC_SETS;
+    return (longint'(bank) * `CHC_SETS + set) * Ways + longint'(way);
+  endfunction
+
+  function void record(int dev, chc_race_event entry);
+    entry.cycle = now;
+    if (recording) events[dev].push_back(entry);
+  endfunction
+
+  function void sample(int dev);
+    virtual chc_link_if vif = home.vif[dev];
+    chc_race_event entry;
+
+    if (vif.rst_n !== 1'b1) begin
+      way_line[dev].delete();
+      way_state[dev].delete();
+      return;
+    end
+
+    // tag writes, with what the way held old_value
+    for (int bank = 0; bank < Banks; bank++) begin
+      if (vif.tag_obs[bank].valid === 1'b1) begin
+        tag_obs_t obs = vif.tag_obs[bank];
+        longint key = way_key(bank, obs.line, obs.way);
+        entry = new();
+        entry.kind = RaceTag;
+        entry.bank = bank;
+        entry.tag = obs;
+        entry.old_valid = way_line[dev].exists(key);
+        if (entry.old_valid) begin
+          entry.old_line  = way_line[dev][key];
+          entry.old_state = way_state[dev][key];
+        end
+        way_line[dev][key]  = obs.line;
+        way_state[dev][key] = obs.state;
+        record(dev, entry);
+      end
+    end
+
+    if (vif.link_active !== 1'b1) return;
+    if (vif.req_valid === 1'b1) begin
+      entry = new();
+      entry.kind = RaceReq;
+      entry.req = vif.req_msg;
+      record(dev, entry);
+    end
+    if (vif.srsp_valid === 1'b1) begin
+      entry = new();
+      entry.kind = RaceSrsp;
+      entry.srsp = vif.srsp_msg;
+      record(dev, entry);
+    end
+    if (vif.rsp_valid === 1'b1) begin
+      entry = new();
+      entry.kind = RaceRsp;
+      entry.rsp = vif.rsp_msg;
+      record(dev, entry);
+    end
+    if (vif.fdat_valid === 1'b1) begin
+      entry = new();
+      entry.kind = RaceFdat;
+      entry.fdat = vif.fdat_msg;
+      record(dev, entry);
+    end
+    if (vif.snp_valid === 1'b1) begin
+      entry = new();
+      entry.kind = RaceSnp;
+      entry.snp = vif.snp_msg;
+      record(dev, entry);
+    end
+  endfunction
+
+  function void clear();
+    for (int dev = 0; dev < Devices; dev++) events[dev].delete();
+  endfunction
+
+  // queries, each for the first match at or after a cycle
+
+  function chc_race_event find_req(int dev, line_t line, longint after = 0, bit requests = 1);
+    for (int i = 0; i < events[dev].size(); i++) begin
+      chc_race_event entry = events[dev][i];
+      if (entry.kind != RaceReq || entry.cycle < after || entry.req.addr != line) continue;
+      if (requests == (entry.req.op inside {ReqRdShared, ReqRdOwn})) return entry;
+    end
+    return null;
+  endfunction
+
+  function int count_req(int dev, line_t line);
+    int found = 0;
+    for (int i = 0; i < events[dev].size(); i++) begin
+      if (events[dev][i].kind == RaceReq && events[dev][i].req.addr == line &&
+          events[dev][i].req.op inside {ReqRdShared, ReqRdOwn})
+        found++;
+    end
+    return found;
+  endfunction
+
+  function chc_race_event find_evict(int dev, longint after = 0);
+    for (int i = 0; i < events[dev].size(); i++) begin
+      chc_race_event entry = events[dev][i];
+      if (entry.kind == RaceReq && entry.cycle >= after &&
+          entry.req.op inside {ReqDirtyEvict, ReqCleanEvict})
+        return entry;
+    end
+    return null;
+  endfunction
+
+  function chc_race_event find_snp(int dev, line_t line, longint after = 0);
+    for (int i = 0; i < events[dev].size(); i++) begin
+      chc_race_event entry = events[dev][i];
+      if (entry.kind == RaceSnp && entry.cycle >= after && entry.snp.addr == line) return entry;
+    end
+    return null;
+  endfunction
+
+  function chc_race_event find_srsp(int dev, snp_tag_t tag, longint after = 0);
+    for (int i = 0; i < events[dev].size(); i++) begin
+      chc_race_event entry = events[dev][i];
+      if (entry.kind == RaceSrsp && entry.cycle >= after && entry.srsp.tag == tag) return entry;
+    end
+    return null;
+  endfunction
+
+  function chc_race_event find_rsp(int dev, rsp_op_e op, logic [TrackerWidth-1:0] tag,
+                                   longint after = 0);
+    for (int i = 0; i < events[dev].size(); i++) begin
+      chc_race_event entry = events[dev][i];
+      if (entry.kind == RaceRsp && entry.cycle >= after && entry.rsp.op == op &&
+          entry.rsp.tag == tag)
+        return entry;
+    end
+    return null;
+  endfunction
+
+  function chc_race_event find_fdat(int dev, logic [TrackerWidth-1:0] tag, longint after = 0);
+    for (int i = 0; i < events[dev].size(); i++) begin
+      chc_race_event entry = events[dev][i];
+      if (entry.kind == RaceFdat && entry.cycle >= after && entry.fdat.tag == tag) return entry;
+    end
+    return null;
+  endfunction
+
+  // a tag write of the line, into any state or into one state
+  function chc_race_event find_tag(int dev, line_t line, longint after = 0, int state = -1);
+    for (int i = 0; i < events[dev].size(); i++) begin
+      chc_race_event entry = events[dev][i];
+      if (entry.kind != RaceTag || entry.cycle < after || entry.tag.line != line) continue;
+      if (state < 0 || int'(entry.tag.state) == state) return entry;
+    end
+    return null;
+  endfunction
+
+endclass
+
+// a cluster or host access left running while the test goes on
+class chc_race_op;
+  bit done;
+  bit err;
+  bit refused;
+  data_t data;
+  data_t written;
+  strb_t strb;
+  longint t_start;
+  longint t_end;
+endclass
+
+virtual class chc_race_test extends chc_home_test;
+
+  chc_race_monitor monitor;
+  data_t latest[line_t];
+  int inst;
+
+  function new(chc_home home, string name);
+    super.new(home, name);
+    monitor = new(home);
+  endfunction
+
+  task start();
+    fork
+      monitor.run();
+    join_none
+    inst = $urandom_range(Devices - 1);
+    monitor.recording = 1;
+    home.wait_cycles(1);
+    $display("%s: instance %0d", name, inst);
+  endtask
+
+  // lines of one bank and set, one tag per 64 KiB, away from the other tests
+  function addr_t set_line(int bank, int set, int tag);
+    return addr_t'(48'h0000_6000_0000) + (addr_t'(tag) << 16) + (addr_t'(set) << 8) +
+        (addr_t'(bank) << LineOffsetWidth);
+  endfunction
+
+  function data_t value_of(addr_t addr);
+    line_t line = line_of(addr);
+    if (!latest.exists(line)) latest[line] = home.mem_peek(line);
+    return latest[line];
+  endfunction
+
+  task write_full(int dev, addr_t addr);
+    data_t data = random_data();
+    void'(value_of(addr));
+    cluster_write(dev, addr, data, '1);
+    latest[line_of(addr)] = data;
+  endtask
+
+  // sixteen dirty lines fill every way of the set
+  task fill_set(int dev, int bank, int set, ref addr_t lines[$]);
+    lines.delete();
+    for (int tag = 0; tag <= Ways; tag++) lines.push_back(set_line(bank, set, tag));
+    for (int tag = 0; tag < Ways; tag++) write_full(dev, lines[tag]);
+  endtask
+
+  function int index_of(addr_t lines[$], line_t line);
+    foreach (lines[i]) if (line_of(lines[i]) == line) return i;
+    return -1;
+  endfunction
+
+  // accesses in the background
+
+  task start_read(int dev, addr_t addr, output chc_race_op op);
+    chc_race_op record = new();
+    void'(value_of(addr));
+    record.t_start = monitor.now;
+    op = record;
+    fork
+      begin
+        cluster.read_line(dev, addr, record.data, record.err);
+        record.t_end = monitor.now;
+        record.done  = 1;
+      end
+    join_none
+  endtask
+
+  // the expected value moves on when the write is started, as no other agent writes the line
+  task start_write(int dev, addr_t addr, bit partial, output chc_race_op op);
+    chc_race_op record = new();
+    line_t line = line_of(addr);
+    record.written = random_data();
+    record.strb = partial ? random_strb() : '1;
+    record.t_start = monitor.now;
+    latest[line] = chc_merge(value_of(addr), record.written, record.strb);
+    op = record;
+    fork
+      begin
+        cluster.write_line(dev, addr, record.written, record.strb, record.err);
+        record.t_end = monitor.now;
+        record.done  = 1;
+      end
+    join_none
+  endtask
+
+  // host read (SnpData), host probe (SnpProbe) or partial host write (SnpInv)
+  task start_host(int kind, addr_t addr, output chc_race_op op);
+    chc_race_op record = new();
+    line_t line = line_of(addr);
+    record.t_start = monitor.now;
+    op = record;
+    if (kind == 2) begin
+      record.written = random_data();
+      record.strb = random_strb();
+      latest[line] = chc_merge(value_of(addr), record.written, record.strb);
+    end
+    fork
+      begin
+        if (kind == 2) home.host_try_write(addr, record.written, record.strb, record.refused);
+        else home.host_read_as(addr, kind == 1, record.data, record.refused);
+        record.t_end = monitor.now;
+        record.done  = 1;
+      end
+    join_none
+  endtask
+
+  static function snp_op_e snoop_of(int kind);
+    case (kind)
+      0: return SnpData;
+      1: return SnpProbe;
+      default: return SnpInv;
+    endcase
+  endfunction
+
+  static function string kind_name(int kind);
+    case (kind)
+      0: return "host read";
+      1: return "host probe";
+      default: return "host write";
+    endcase
+  endfunction
+
+  task wait_done(chc_race_op op, int limit, string what, output bit ok);
+    int waited = 0;
+    while (!op.done && waited < limit) begin
+      home.wait_cycles(1);
+      waited++;
+    end
+    ok = op.done;
+    if (!ok) fail($sformatf("%s did not finish within %0d cycles", what, limit));
+  endtask
+
+  task wait_cycles_until(longint cycle);
+    while (monitor.now < cycle) home.wait_cycles(1);
+  endtask
+
+  function void check_read(chc_race_op op, addr_t addr, data_t expected, string what);
+    if (op.err) fail($sformatf("%s: read of %h answered SLVERR", what, addr));
+    else if (op.data !== expected)
+      fail($sformatf("%s: read of %h returned %h, expected %h", what, addr, op.data, expected));
+  endfunction
+
+  // the device's answer to its snoop of a line: op, data and the value that it must carry
+  function void check_answer(chc_race_event answer, string what, srsp_op_e op, bit has_data,
+                             data_t expected);
+    if (answer == null) begin
+      fail($sformatf("%s: no snoop response", what));
+      return;
+    end
+    if (answer.srsp.op != op || answer.srsp.has_data != has_data)
+      fail($sformatf(
+           "%s: answered %s%s, expected %s%s",
+           what,
+           answer.srsp.op.name(),
+           answer.srsp.has_data ? " with data" : "",
+           op.name(),
+           has_data ? " with data" : ""
+           ));
+    else if (has_data && answer.srsp.data !== expected)
+      fail($sformatf("%s: snoop data %h, expected %h", what, answer.srsp.data, expected));
+  endfunction
+
+  // the snoop of a line after a cycle and its answer, waiting up to limit cycles for both
+  task wait_answer(int dev, line_t line, longint after, int limit, output chc_race_event snoop,
+                   output chc_race_event answer);
+    int waited = 0;
+    answer = null;
+    snoop  = monitor.find_snp(dev, line, after);
+    while (waited < limit) begin
+      if (snoop == null) snoop = monitor.find_snp(dev, line, after);
+      if (snoop != null) answer = monitor.find_srsp(dev, snoop.snp.tag, snoop.cycle);
+      if (answer != null) return;
+      home.wait_cycles(1);
+      waited++;
+    end
+  endtask
+
+  task wait_evict(int dev, longint after, int limit, output chc_race_event evict);
+    int waited = 0;
+    evict = monitor.find_evict(dev, after);
+    while (evict == null && waited < limit) begin
+      home.wait_cycles(1);
+      waited++;
+      evict = monitor.find_evict(dev, after);
+    end
+  endtask
+
+  task wait_tag(int dev, line_t line, longint after, int state, int limit,
+                output chc_race_event entry);
+    int waited = 0;
+    entry = monitor.find_tag(dev, line, after, state);
+    while (entry == null && waited < limit) begin
+      home.wait_cycles(1);
+      waited++;
+      entry = monitor.find_tag(dev, line, after, state);
+    end
+  endtask
+
+  task wait_req(int dev, line_t line, longint after, int limit, output chc_race_event entry);
+    int waited = 0;
+    entry = monitor.find_req(dev, line, after);
+    while (entry == null && waited < limit) begin
+      home.wait_cycles(1);
+      waited++;
+      entry = monitor.find_req(dev, line, after);
+    end
+  endtask
+
+  // every line that the test wrote, read back through the host
+  task read_back();
+    foreach (latest[line]) begin
+      data_t data;
+      bit refused;
+      home.host_read_as({line, 6'b0}, 1'b0, data, refused);
+      if (refused) fail($sformatf("host read of line %h refused", line));
+      else if (data !== latest[line])
+        fail($sformatf("host read of line %h returned %h, expected %h", line, data, latest[line]));
+    end
+  endtask
+
+endclass
+
+// a snoop that arrives around the cycle in which its line moves into the table
+class chc_test_race_snoop_evict extends chc_race_test;
+
+  int victim;
+  longint miss_to_evict;
+  longint host_to_snoop;
+  int hits[3];
+
+  function new(chc_home home);
+    super.new(home, "race_snoop_evict");
+  endfunction
+
+  // which way the miss on tag 16 evicts, and how long the miss and a snoop take
+  task calibrate(output bit ok);
+    addr_t lines[$];
+    chc_race_op miss;
+    chc_race_op host;
+    chc_race_event evict;
+    chc_race_event snoop;
+    chc_race_event answer;
+    longint start_cycle;
+
+    ok = 0;
+    fill_set(inst, 0, 1, lines);
+    wait_quiet();
+    start_cycle = monitor.now;
+    start_read(inst, lines[Ways], miss);
+    wait_done(miss, 2000, "calibration miss", ok);
+    if (!ok) return;
+    evict = monitor.find_tag(inst, line_of(lines[Ways]), start_cycle);
+    if (evict == null || !evict.old_valid || index_of(lines, evict.old_line) < 0) begin
+      fail("the calibration miss evicted none of the set's lines");
+      ok = 0;
+      return;
+    end
+    victim = index_of(lines, evict.old_line);
+    miss_to_evict = evict.cycle - start_cycle;
+    wait_quiet();
+
+    start_cycle = monitor.now;
+    start_host(0, lines[(victim+1)%Ways], host);
+    wait_done(host, 2000, "calibration snoop", ok);
+    if (!ok) return;
+    wait_answer(inst, line_of(lines[(victim+1)%Ways]), start_cycle, 10, snoop, answer);
+    if (snoop == null) begin
+      fail("the calibration host read sent no snoop");
+      ok = 0;
+      return;
+    end
+    host_to_snoop = snoop.cycle - start_cycle;
+    $display("%s: way of tag %0d is the victim, eviction %0d cycles after the miss, snoop %0d cycles after the host access",
+             name, victim, miss_to_evict, host_to_snoop);
+    wait_quiet();
+  endtask
+
+  // the host access is started so that its snoop should arrive target cycles after the eviction
+  task trial(int number, int kind, int target);
+    addr_t lines[$];
+    chc_race_op miss;
+    chc_race_op host;
+    chc_race_event evict;
+    chc_race_event snoop;
+    chc_race_event answer;
+    int bank = number % Banks;
+    int set = 2 + number;
+    int offset = int'(miss_to_evict) - int'(host_to_snoop) + target;
+    longint start_cycle;
+    longint delta;
+    data_t old_value;
+    bit ok;
+    string what;
+
+    fill_set(inst, bank, set, lines);
+    wait_quiet();
+    old_value = value_of(lines[victim]);
+    start_cycle = monitor.now;
+    fork
+      begin
+        if (offset < 0) home.wait_cycles(-offset);
+        start_read(inst, lines[Ways], miss);
+      end
+      begin
+        if (offset > 0) home.wait_cycles(offset);
+        start_host(kind, lines[victim], host);
+      end
+    join
+    wait_done(miss, 3000, "miss", ok);
+    wait_done(host, 3000, kind_name(kind), ok);
+    if (!ok) return;
+
+    evict = monitor.find_tag(inst, line_of(lines[Ways]), start_cycle);
+    wait_answer(inst, line_of(lines[victim]), start_cycle, 10, snoop, answer);
+    what = $sformatf("trial %0d (%s, target %0d)", number, snoop_of(kind).name(), target);
+    if (evict == null) begin
+      fail($sformatf("%s: the miss wrote no tag", what));
+      return;
+    end
+    if (snoop == null) begin
+      fail($sformatf("%s: no snoop reached the instance", what));
+      return;
+    end
+    delta = snoop.cycle - evict.cycle;
+
+    // the victim's data, from its way or from the table
+    case (kind)
+      0: begin
+        if (answer != null && answer.srsp.op == SrspRspS)
+          check_answer(answer, what, SrspRspS, 1'b1, old_value);
+        else check_answer(answer, what, SrspRspI, 1'b1, old_value);
+        if (host.data !== old_value)
+          fail($sformatf("%s: host read returned %h, expected %h", what, host.data, old_value));
+      end
+      1: begin
+        check_answer(answer, what, SrspRspV, 1'b1, old_value);
+        if (host.data !== old_value)
+          fail($sformatf("%s: host probe returned %h, expected %h", what, host.data, old_value));
+      end
+      default: check_answer(answer, what, SrspRspI, 1'b1, old_value);
+    endcase
+    if (host.refused) fail($sformatf("%s: host access refused", what));
+
+    $display("%s: %s, snoop %0d cycles after the eviction, answered %s in %0d cycles", name, what,
+             delta, answer == null ? "never" : answer.srsp.op.name(),
+             answer == null ? 0 : answer.cycle - snoop.cycle);
+    if (delta == 0 && evict.old_valid && evict.old_line == line_of(lines[victim])) hits[kind]++;
+    wait_quiet();
+  endtask
+
+  task body();
+    bit ok;
+    start();
+    calibrate(ok);
+    if (!ok) return;
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int target = -6; target <= 6; target++) trial(kind * 13 + target + 6, kind, target);
+    end
+    read_back();
+    for (int kind = 0; kind < 3; kind++) begin
+      $display("%s: %0d snoops of %s arrived in the cycle of the eviction", name, hits[kind],
+               snoop_of(kind).name());
+      if (hits[kind] == 0)
+        fail($sformatf("no %s arrived in the cycle in which its line entered the table",
+                       snoop_of(kind).name()));
+    end
+    home.print_stats();
+  endtask
+
+endclass
+
+task chc_home::run_race_test(string name, output bit handled);
+  chc_home_test test;
+  handled = 1;
+  case (name)
+    "race_snoop_evict": begin
+      chc_test_race_snoop_evict t = new(this);
+      test = t;
+    end
+    default: handled = 0;
+  endcase
+  if (!handled) return;
+  if (cluster == null) begin
+    report_error($sformatf("%s: no cluster traffic given to the home", name));
+    return;
+  end
+  $display("home test %s: %s", name, cfg.describe());
+  test.body();
+endtask
