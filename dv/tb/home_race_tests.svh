@@ -584,12 +584,134 @@ class chc_test_race_snoop_evict extends chc_race_test;
 
 endclass
 
+// a snoop and a miss to a line whose writeback is posted and not yet acknowledged, in both orders
+class chc_test_race_pending_wb extends chc_race_test;
+
+  int reached;
+
+  function new(chc_home home);
+    super.new(home, "race_pending_wb");
+  endfunction
+
+  task trial(int number, bit miss_first, int kind);
+    addr_t lines[$];
+    addr_t victim;
+    chc_race_op miss;
+    chc_race_op again;
+    chc_race_op host;
+    chc_race_event evict;
+    chc_race_event allocate;
+    chc_race_event snoop;
+    chc_race_event answer;
+    chc_race_event wback;
+    chc_race_event request;
+    longint unsigned stale = home.stat("stale_dirty");
+    longint start_cycle;
+    data_t old_value;
+    string what = $sformatf("trial %0d (%s, %s first)", number, snoop_of(kind).name(),
+                            miss_first ? "miss" : "snoop");
+    int waited = 0;
+    bit ok;
+
+    fill_set(inst, number % Banks, 40 + number, lines);
+    wait_quiet();
+    home.hold_wbacks[inst] = 1;
+    start_cycle = monitor.now;
+    start_read(inst, lines[Ways], miss);
+    wait_evict(inst, start_cycle, 200, evict);
+    if (evict == null || evict.req.op != ReqDirtyEvict) begin
+      fail($sformatf("%s: the miss sent no DirtyEvict", what));
+      return;
+    end
+    victim = {evict.req.addr, 6'b0};
+    old_value = value_of(victim);
+
+    // the home still holds the instance as owner, so its snoop meets the table entry
+    if (miss_first) begin
+      start_read(inst, victim, again);
+      wait_tag(inst, evict.req.addr, evict.cycle, int'(StP), 100, allocate);
+      if (allocate == null) fail($sformatf("%s: the miss on the victim wrote no tag", what));
+      start_host(kind, victim, host);
+      wait_answer(inst, evict.req.addr, evict.cycle, 300, snoop, answer);
+    end else begin
+      start_host(kind, victim, host);
+      wait_answer(inst, evict.req.addr, evict.cycle, 300, snoop, answer);
+      start_read(inst, victim, again);
+    end
+    if (snoop == null) begin
+      fail($sformatf("%s: no snoop reached the instance while its writeback was pending", what));
+      return;
+    end
+    check_answer(answer, what, kind == 1 ? SrspRspV : SrspRspI, 1'b1, old_value);
+    if (miss_first && allocate != null && allocate.cycle >= snoop.cycle)
+      fail($sformatf("%s: the miss reached its tag after the snoop arrived", what));
+    wait_done(host, 2000, kind_name(kind), ok);
+    if (!ok) return;
+    if (kind != 2 && host.data !== old_value)
+      fail($sformatf("%s: %s returned %h, expected %h", what, kind_name(kind), host.data, old_value));
+
+    // the line's request waits for the acknowledgment
+    while (!home.wback_held(inst, evict.req.addr) && waited < 500) begin
+      home.wait_cycles(1);
+      waited++;
+    end
+    if (!home.wback_held(inst, evict.req.addr))
+      fail($sformatf("%s: the home never acknowledged the eviction", what));
+    home.wait_cycles(40);
+    if (monitor.find_req(inst, evict.req.addr, evict.cycle) != null)
+      fail($sformatf("%s: request for the victim sent while its writeback was pending", what));
+    if (again.done) fail($sformatf("%s: read of the victim finished before its WbAck", what));
+    home.release_wback(inst, evict.req.addr);
+    wait_done(again, 2000, "read of the victim", ok);
+    if (!ok) return;
+    check_read(again, victim, value_of(victim), what);
+
+    wback = monitor.find_rsp(inst, RspWbAck, evict.req.tag, evict.cycle);
+    request = monitor.find_req(inst, evict.req.addr, evict.cycle);
+    if (wback == null || request == null) fail($sformatf("%s: no WbAck or no request seen", what));
+    else begin
+      if (request.cycle <= wback.cycle)
+        fail($sformatf("%s: request at %0d not after the WbAck at %0d", what, request.cycle,
+                       wback.cycle));
+      if (snoop.cycle > evict.cycle && snoop.cycle < wback.cycle) reached++;
+    end
+    if (kind != 1 && home.stat("stale_dirty") != stale + 1)
+      fail($sformatf("%s: %0d stale DirtyEvicts, expected 1", what, home.stat("stale_dirty") - stale));
+    $display("%s: %s, DirtyEvict at %0d, snoop at %0d answered %s at %0d, WbAck at %0d, request at %0d",
+             name, what, evict.cycle, snoop.cycle, answer == null ? "never" : answer.srsp.op.name(),
+             answer == null ? 0 : answer.cycle, wback == null ? 0 : wback.cycle,
+             request == null ? 0 : request.cycle);
+
+    wait_done(miss, 2000, "miss", ok);
+    home.hold_wbacks[inst] = 0;
+    home.release_wbacks(inst);
+    wait_quiet();
+  endtask
+
+  task body();
+    start();
+    // evictions reach the home late, so a snoop can still be sent after one is posted
+    home.cfg.latency_to_home = 24;
+    for (int number = 0; number < 6; number++) trial(number, number % 2, number / 2);
+    home.cfg.latency_to_home = -1;
+    read_back();
+    $display("%s: %0d of 6 snoops arrived between the DirtyEvict and its WbAck", name, reached);
+    if (reached != 6) fail($sformatf("only %0d of 6 snoops met a pending writeback", reached));
+    home.print_stats();
+  endtask
+
+endclass
+
 task chc_home::run_race_test(string name, output bit handled);
   chc_home_test test;
   handled = 1;
   case (name)
     "race_snoop_evict": begin
       chc_test_race_snoop_evict t = new(this);
+      test = t;
+    end
+    "race_pending_wb": begin
+      chc_test_race_pending_wb t = new(this);
       test = t;
     end
     default: handled = 0;
