@@ -702,6 +702,116 @@ class chc_test_race_pending_wb extends chc_race_test;
 
 endclass
 
+// a miss that reaches its tag in the cycle in which its line's WbAck is applied
+class chc_test_race_wback_miss extends chc_race_test;
+
+  longint release_to_wback;
+  longint read_to_tag;
+  int hits;
+
+  function new(chc_home home);
+    super.new(home, "race_wback_miss");
+  endfunction
+
+  // the read of the victim is started offset cycles after the WbAck is released
+  task trial(int number, int offset, output longint delta, output bit ok);
+    addr_t lines[$];
+    addr_t victim;
+    chc_race_op miss;
+    chc_race_op again;
+    chc_race_event evict;
+    chc_race_event allocate;
+    chc_race_event wback;
+    chc_race_event request;
+    longint release_cycle;
+    longint read_cycle;
+    int waited = 0;
+    string what = $sformatf("trial %0d (offset %0d)", number, offset);
+
+    ok = 0;
+    fill_set(inst, number % Banks, 80 + number, lines);
+    wait_quiet();
+    home.hold_wbacks[inst] = 1;
+    start_read(inst, lines[Ways], miss);
+    wait_evict(inst, monitor.now, 200, evict);
+    if (evict == null) begin
+      fail($sformatf("%s: the miss evicted nothing", what));
+      return;
+    end
+    victim = {evict.req.addr, 6'b0};
+    while (!home.wback_held(inst, evict.req.addr) && waited < 500) begin
+      home.wait_cycles(1);
+      waited++;
+    end
+    if (!home.wback_held(inst, evict.req.addr)) begin
+      fail($sformatf("%s: the home never acknowledged the eviction", what));
+      return;
+    end
+    wait_done(miss, 2000, "miss", ok);
+    if (!ok) return;
+
+    fork
+      begin
+        if (offset < 0) home.wait_cycles(-offset);
+        release_cycle = monitor.now;
+        home.release_wback(inst, evict.req.addr);
+      end
+      begin
+        if (offset > 0) home.wait_cycles(offset);
+        read_cycle = monitor.now;
+        start_read(inst, victim, again);
+      end
+    join
+    wait_done(again, 3000, "read of the victim", ok);
+    if (!ok) return;
+    check_read(again, victim, value_of(victim), what);
+
+    wback = monitor.find_rsp(inst, RspWbAck, evict.req.tag, evict.cycle);
+    allocate = monitor.find_tag(inst, evict.req.addr, evict.cycle, int'(StP));
+    request = monitor.find_req(inst, evict.req.addr, evict.cycle);
+    if (wback == null || allocate == null || request == null) begin
+      fail($sformatf("%s: WbAck, tag write or request of the victim not seen", what));
+      ok = 0;
+      return;
+    end
+    if (request.cycle <= wback.cycle)
+      fail($sformatf("%s: request at %0d not after the WbAck at %0d", what, request.cycle,
+                     wback.cycle));
+    if (number == 0) begin
+      release_to_wback = wback.cycle - release_cycle;
+      read_to_tag = allocate.cycle - read_cycle;
+    end
+    delta = allocate.cycle - wback.cycle;
+    $display("%s: %s, WbAck at %0d, miss decided at %0d, request at %0d", name, what, wback.cycle,
+             allocate.cycle, request.cycle);
+
+    // the WbAck is applied in the cycle after it arrives
+    if (delta == 1) hits++;
+    home.hold_wbacks[inst] = 0;
+    home.release_wbacks(inst);
+    wait_quiet();
+  endtask
+
+  task body();
+    longint delta;
+    bit ok;
+    start();
+    trial(0, 0, delta, ok);
+    if (!ok) return;
+    for (int target = -3; target <= 4; target++) begin
+      int offset = int'(release_to_wback) - int'(read_to_tag) + target;
+      trial(target + 4, offset, delta, ok);
+      if (!ok) return;
+    end
+    read_back();
+    $display("%s: %0d misses decided in the cycle in which their line's WbAck was applied", name,
+             hits);
+    if (hits == 0) fail("no miss was decided in the cycle in which its line's WbAck was applied");
+    home.print_stats();
+  endtask
+
+endclass
+
 task chc_home::run_race_test(string name, output bit handled);
   chc_home_test test;
   handled = 1;
@@ -712,6 +822,10 @@ task chc_home::run_race_test(string name, output bit handled);
     end
     "race_pending_wb": begin
       chc_test_race_pending_wb t = new(this);
+      test = t;
+    end
+    "race_wback_miss": begin
+      chc_test_race_wback_miss t = new(this);
       test = t;
     end
     default: handled = 0;
