@@ -229,7 +229,8 @@ virtual class chc_race_test extends chc_home_test;
     join_none
     inst = $urandom_range(Devices - 1);
     monitor.recording = 1;
-    home.wait_cycles(1);
+    for (int dev = 0; dev < Devices; dev++) while (!home.link_up(dev)) home.wait_cycles(1);
+    home.wait_cycles(20);
     $display("%s: instance %0d", name, inst);
   endtask
 
@@ -812,6 +813,239 @@ class chc_test_race_wback_miss extends chc_race_test;
 
 endclass
 
+// partial writes merged into lines being filled, under RdShared, RdOwn and a shared grant
+class chc_test_race_merge_fill extends chc_race_test;
+
+  int reached;
+
+  function new(chc_home home);
+    super.new(home, "race_merge_fill");
+  endfunction
+
+  // every request of the list ends after the fill's GO, with the merged line
+  function void check_list(string what, addr_t addr, chc_race_op ops[$], bit writes[$],
+                           longint go_cycle);
+    foreach (ops[i]) begin
+      if (!ops[i].done) fail($sformatf("%s: request %0d never finished", what, i));
+      else if (ops[i].t_end <= go_cycle)
+        fail($sformatf("%s: request %0d finished at %0d, before the GO at %0d", what, i,
+                       ops[i].t_end, go_cycle));
+      else if (writes[i] && ops[i].err) fail($sformatf("%s: write %0d answered SLVERR", what, i));
+      else if (!writes[i]) check_read(ops[i], addr, value_of(addr), what);
+    end
+  endfunction
+
+  task wait_all(chc_race_op ops[$], string what, output bit ok);
+    ok = 1;
+    foreach (ops[i]) begin
+      bit done;
+      wait_done(ops[i], 3000, $sformatf("%s: request %0d", what, i), done);
+      ok &= done;
+    end
+  endtask
+
+  // a read miss or a partial write miss, joined by two partial writes and a read while the
+  // home holds the grant
+  task joined(int number, bit write_first);
+    addr_t addr = set_line(number % Banks, 120 + number, 0);
+    line_t line = line_of(addr);
+    chc_race_op ops[$];
+    bit writes[$];
+    chc_race_op op;
+    chc_race_event request;
+    chc_race_event go;
+    chc_race_event fill;
+    string what = $sformatf("%s tracker", write_first ? "RdOwn" : "RdShared");
+    longint start_cycle = monitor.now;
+    bit ok;
+
+    home.hold_grants[inst] = 1;
+    if (write_first) start_write(inst, addr, 1, op);
+    else start_read(inst, addr, op);
+    ops.push_back(op);
+    writes.push_back(write_first);
+    wait_req(inst, line, start_cycle, 200, request);
+    if (request == null) begin
+      fail($sformatf("%s: no request", what));
+      return;
+    end
+    if (request.req.op != (write_first ? ReqRdOwn : ReqRdShared))
+      fail($sformatf("%s: sent %s", what, request.req.op.name()));
+    for (int i = 0; i < 3; i++) begin
+      if (i < 2) start_write(inst, addr, 1, op);
+      else start_read(inst, addr, op);
+      ops.push_back(op);
+      writes.push_back(i < 2);
+      home.wait_cycles(2);
+    end
+    home.wait_cycles(30);
+    foreach (ops[i]) if (ops[i].done) fail($sformatf("%s: request %0d ended before the fill", what, i));
+    home.hold_grants[inst] = 0;
+    home.release_grant(inst, line);
+    wait_all(ops, what, ok);
+    if (!ok) return;
+    go = monitor.find_rsp(inst, RspGo, request.req.tag, request.cycle);
+    fill = monitor.find_tag(inst, line, request.cycle, int'(StM));
+    if (go == null) fail($sformatf("%s: no GO", what));
+    else check_list(what, addr, ops, writes, go.cycle);
+    if (fill == null) fail($sformatf("%s: the fill did not leave the line in M", what));
+    if (monitor.count_req(inst, line) != 1)
+      fail($sformatf("%s: %0d requests for one line", what, monitor.count_req(inst, line)));
+    if (go != null && fill != null) reached++;
+    wait_quiet();
+  endtask
+
+  // a read waits on the line's writeback and a partial write joins it, so RdOwn is sent
+  task unissued(int number);
+    addr_t lines[$];
+    addr_t victim;
+    chc_race_op miss;
+    chc_race_op ops[$];
+    bit writes[$];
+    chc_race_op op;
+    chc_race_event evict;
+    chc_race_event allocate;
+    chc_race_event request;
+    chc_race_event go;
+    int waited = 0;
+    string what = "tracker waiting on the table";
+    bit ok;
+
+    fill_set(inst, number % Banks, 120 + number, lines);
+    wait_quiet();
+    home.hold_wbacks[inst] = 1;
+    start_read(inst, lines[Ways], miss);
+    wait_evict(inst, monitor.now, 200, evict);
+    if (evict == null) begin
+      fail($sformatf("%s: the miss evicted nothing", what));
+      return;
+    end
+    victim = {evict.req.addr, 6'b0};
+    start_read(inst, victim, op);
+    ops.push_back(op);
+    writes.push_back(0);
+    wait_tag(inst, evict.req.addr, evict.cycle, int'(StP), 100, allocate);
+    if (allocate == null) fail($sformatf("%s: the read wrote no tag", what));
+    start_write(inst, victim, 1, op);
+    ops.push_back(op);
+    writes.push_back(1);
+    while (!home.wback_held(inst, evict.req.addr) && waited < 500) begin
+      home.wait_cycles(1);
+      waited++;
+    end
+    home.wait_cycles(20);
+    if (monitor.find_req(inst, evict.req.addr, evict.cycle) != null)
+      fail($sformatf("%s: request sent before the WbAck", what));
+    home.release_wback(inst, evict.req.addr);
+    wait_all(ops, what, ok);
+    if (!ok) return;
+    request = monitor.find_req(inst, evict.req.addr, evict.cycle);
+    if (request == null) begin
+      fail($sformatf("%s: no request", what));
+      return;
+    end
+    if (request.req.op != ReqRdOwn)
+      fail($sformatf("%s: a write joined before issue, and %s was sent", what, request.req.op.name()));
+    go = monitor.find_rsp(inst, RspGo, request.req.tag, request.cycle);
+    if (go == null) fail($sformatf("%s: no GO", what));
+    else check_list(what, victim, ops, writes, go.cycle);
+    if (request.req.op == ReqRdOwn && go != null) reached++;
+    wait_done(miss, 2000, "miss", ok);
+    home.hold_wbacks[inst] = 0;
+    home.release_wbacks(inst);
+    wait_quiet();
+  endtask
+
+  // the host shares the line, so the read gets GO-S after a write joined, and the tracker must
+  // own the line before anything is answered
+  task shared_grant(int number);
+    addr_t addr = set_line(number % Banks, 120 + number, 0);
+    line_t line = line_of(addr);
+    chc_race_op ops[$];
+    bit writes[$];
+    chc_race_op op;
+    chc_race_op host;
+    chc_race_event first;
+    chc_race_event go_shared;
+    chc_race_event second;
+    chc_race_event go_owned;
+    string what = "shared grant after a merged write";
+    longint start_cycle;
+    bit ok;
+
+    start_host(0, addr, host);
+    wait_done(host, 1000, "host read", ok);
+    if (home.host_state(line) == StI) fail($sformatf("%s: the host holds no copy", what));
+    start_cycle = monitor.now;
+    home.hold_grants[inst] = 1;
+    start_read(inst, addr, op);
+    ops.push_back(op);
+    writes.push_back(0);
+    wait_req(inst, line, start_cycle, 200, first);
+    if (first == null) begin
+      fail($sformatf("%s: no request", what));
+      return;
+    end
+    start_write(inst, addr, 1, op);
+    ops.push_back(op);
+    writes.push_back(1);
+    home.wait_cycles(2);
+    start_read(inst, addr, op);
+    ops.push_back(op);
+    writes.push_back(0);
+    home.wait_cycles(30);
+    home.hold_grants[inst] = 0;
+    home.release_grant(inst, line);
+    wait_all(ops, what, ok);
+    if (!ok) return;
+
+    go_shared = monitor.find_rsp(inst, RspGo, first.req.tag, first.cycle);
+    second = monitor.find_req(inst, line, first.cycle + 1);
+    if (go_shared == null || go_shared.rsp.grant != GrantS) begin
+      fail($sformatf("%s: the first GO was not GO-S", what));
+      return;
+    end
+    if (second == null || second.req.op != ReqRdOwn) begin
+      fail($sformatf("%s: no RdOwn after GO-S", what));
+      return;
+    end
+    if (second.req.tag != first.req.tag)
+      fail($sformatf("%s: RdOwn from tracker %0d, the read used %0d", what, second.req.tag,
+                     first.req.tag));
+    go_owned = monitor.find_rsp(inst, RspGo, second.req.tag, second.cycle);
+    if (go_owned == null || go_owned.rsp.grant != GrantE) begin
+      fail($sformatf("%s: no GO-E for the RdOwn", what));
+      return;
+    end
+    check_list(what, addr, ops, writes, go_owned.cycle);
+    if (monitor.find_tag(inst, line, first.cycle, int'(StS)) != null)
+      fail($sformatf("%s: the line was published in S with merged bytes", what));
+    if (monitor.find_tag(inst, line, go_owned.cycle, int'(StM)) == null)
+      fail($sformatf("%s: the line did not end in M", what));
+    if (home.host_state(line) != StI) fail($sformatf("%s: host copy not invalidated", what));
+    else reached++;
+    wait_quiet();
+    host_check_read(addr, 1'b1, value_of(addr), "host probe of the merged line");
+    wait_quiet();
+  endtask
+
+  task body();
+    start();
+    joined(0, 0);
+    joined(1, 1);
+    unissued(2);
+    shared_grant(3);
+    joined(4, 0);
+    joined(5, 1);
+    shared_grant(6);
+    read_back();
+    $display("%s: %0d of 7 merges met their fill as intended", name, reached);
+    if (reached != 7) fail($sformatf("only %0d of 7 merges met their fill", reached));
+    home.print_stats();
+  endtask
+
+endclass
+
 task chc_home::run_race_test(string name, output bit handled);
   chc_home_test test;
   handled = 1;
@@ -826,6 +1060,10 @@ task chc_home::run_race_test(string name, output bit handled);
     end
     "race_wback_miss": begin
       chc_test_race_wback_miss t = new(this);
+      test = t;
+    end
+    "race_merge_fill": begin
+      chc_test_race_merge_fill t = new(this);
       test = t;
     end
     default: handled = 0;
