@@ -1046,6 +1046,158 @@ class chc_test_race_merge_fill extends chc_race_test;
 
 endclass
 
+// snoops answered while the instance has no request credit and its evictions wait for one
+class chc_test_race_credit_drain extends chc_race_test;
+
+  function new(chc_home home);
+    super.new(home, "race_credit_drain");
+  endfunction
+
+  task body();
+    addr_t set_lines[$];
+    addr_t held[$];
+    addr_t fresh[$];
+    addr_t victims[$];
+    int kinds[$];
+    bit in_table[$];
+    data_t old_values[$];
+    chc_race_op reads[$];
+    chc_race_op hosts[$];
+    chc_race_op op;
+    longint dry_cycle;
+    longint last_answer = 0;
+    longint unsigned stale;
+    int credits;
+    int waited = 0;
+    int open_snoops = 0;
+    int most_open = 0;
+    int from_table = 0;
+    bit ok;
+
+    start();
+    fill_set(inst, 2, 200, set_lines);
+    for (int i = 0; i < 4; i++) begin
+      held.push_back(set_line(i, 210, 0));
+      write_full(inst, held[i]);
+    end
+    wait_quiet();
+
+    // the instance spends its last request credits and four misses are left without one
+    home.hold_req_credits(inst, 1);
+    credits = home.req_credits_held_by(inst);
+    for (int i = 0; i < credits + 4; i++) begin
+      fresh.push_back(set_line(i % Banks, 220 + i / Banks, 0));
+      start_read(inst, fresh[i], op);
+      reads.push_back(op);
+    end
+    while (home.req_credits_held_by(inst) != 0 && waited < 2000) begin
+      home.wait_cycles(1);
+      waited++;
+    end
+    if (home.req_credits_held_by(inst) != 0) begin
+      fail("the instance never ran out of request credits");
+      return;
+    end
+    home.wait_cycles(40);
+    dry_cycle = monitor.now;
+
+    // four dirty victims enter the table and cannot be sent
+    for (int i = 0; i < 4; i++) begin
+      chc_race_event evict;
+      start_read(inst, set_line(2, 200, Ways + i), op);
+      reads.push_back(op);
+      wait_tag(inst, line_of(set_line(2, 200, Ways + i)), dry_cycle, int'(StP), 100, evict);
+      if (evict == null || !evict.old_valid || index_of(set_lines, evict.old_line) < 0) begin
+        fail($sformatf("miss on tag %0d evicted none of the dirty lines", Ways + i));
+        return;
+      end
+      victims.push_back({evict.old_line, 6'b0});
+    end
+
+    // eight snoops at once, to the table entries and to dirty ways
+    foreach (victims[i]) begin
+      held.push_back(victims[i]);
+    end
+    stale = home.stat("stale_dirty");
+    for (int i = 0; i < held.size(); i++) begin
+      int kind = i % 3;
+      kinds.push_back(kind);
+      in_table.push_back(i >= 4);
+      old_values.push_back(value_of(held[i]));
+      start_host(kind, held[i], op);
+      hosts.push_back(op);
+    end
+    foreach (hosts[i]) begin
+      wait_done(hosts[i], 3000, $sformatf("%s of %h", kind_name(kinds[i]), held[i]), ok);
+      if (!ok) return;
+    end
+
+    foreach (held[i]) begin
+      chc_race_event snoop;
+      chc_race_event answer;
+      string what = $sformatf("%s of the %s line %h", snoop_of(kinds[i]).name(),
+                              in_table[i] ? "evicted" : "dirty", held[i]);
+      srsp_op_e op_expected;
+      wait_answer(inst, line_of(held[i]), dry_cycle, 1, snoop, answer);
+      case (kinds[i])
+        0: op_expected = in_table[i] ? SrspRspI : SrspRspS;
+        1: op_expected = SrspRspV;
+        default: op_expected = SrspRspI;
+      endcase
+      check_answer(answer, what, op_expected, 1'b1, old_values[i]);
+      if (kinds[i] != 2 && hosts[i].data !== old_values[i])
+        fail($sformatf("%s: host got %h, expected %h", what, hosts[i].data, old_values[i]));
+      if (answer != null && answer.cycle > last_answer) last_answer = answer.cycle;
+      if (in_table[i] && answer != null &&
+          monitor.find_req(inst, line_of(held[i]), dry_cycle, 1'b0) == null)
+        from_table++;
+    end
+
+    // snoops open at once, and no request left while they drained
+    for (int i = 0; i < monitor.events[inst].size(); i++) begin
+      chc_race_event entry = monitor.events[inst][i];
+      if (entry.cycle < dry_cycle) continue;
+      if (entry.kind == RaceSnp) open_snoops++;
+      if (entry.kind == RaceSrsp) open_snoops--;
+      if (open_snoops > most_open) most_open = open_snoops;
+      if (entry.kind == RaceReq)
+        fail($sformatf("%s sent at %0d with no request credit", entry.req.op.name(), entry.cycle));
+    end
+    if (home.req_credits_held_by(inst) != 0) fail("the instance got request credits back early");
+    $display("%s: %0d snoops open at most, %0d answered from table entries waiting for a credit",
+             name, most_open, from_table);
+    if (most_open < 4) fail($sformatf("only %0d snoops were open at once", most_open));
+    if (from_table != 4) fail($sformatf("%0d of 4 evicted lines answered while their DirtyEvict waited",
+                                        from_table));
+
+    // the evictions and the misses go out once credits return
+    home.hold_req_credits(inst, 0);
+    foreach (reads[i]) begin
+      wait_done(reads[i], 3000, "read", ok);
+      if (!ok) return;
+    end
+    wait_quiet();
+    foreach (victims[i]) begin
+      chc_race_event evict = monitor.find_req(inst, line_of(victims[i]), dry_cycle, 1'b0);
+      if (evict == null || evict.req.op != ReqDirtyEvict)
+        fail($sformatf("no DirtyEvict of %h after the credits returned", victims[i]));
+      else if (evict.cycle <= last_answer)
+        fail($sformatf("DirtyEvict of %h sent before the snoops were answered", victims[i]));
+    end
+    // a probe leaves the entry unsnooped, so its DirtyEvict still counts
+    foreach (held[i]) if (in_table[i] && kinds[i] != 1) stale++;
+    if (home.stat("stale_dirty") != stale)
+      fail($sformatf("%0d stale DirtyEvicts, expected %0d", home.stat("stale_dirty"), stale));
+    foreach (reads[i]) begin
+      addr_t addr = i < fresh.size() ? fresh[i] : set_line(2, 200, Ways + i - fresh.size());
+      check_read(reads[i], addr, value_of(addr), "read without request credit");
+    end
+    read_back();
+    home.print_stats();
+  endtask
+
+endclass
+
 task chc_home::run_race_test(string name, output bit handled);
   chc_home_test test;
   handled = 1;
@@ -1064,6 +1216,10 @@ task chc_home::run_race_test(string name, output bit handled);
     end
     "race_merge_fill": begin
       chc_test_race_merge_fill t = new(this);
+      test = t;
+    end
+    "race_credit_drain": begin
+      chc_test_race_credit_drain t = new(this);
       test = t;
     end
     default: handled = 0;
