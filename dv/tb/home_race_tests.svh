@@ -1198,6 +1198,129 @@ class chc_test_race_credit_drain extends chc_race_test;
 
 endclass
 
+// every tracker busy, and snoops to trackers that have their GO but not their data
+class chc_test_race_granted_snoop extends chc_race_test;
+
+  function new(chc_home home);
+    super.new(home, "race_granted_snoop");
+  endfunction
+
+  function int requests_since(longint cycle);
+    int found = 0;
+    for (int i = 0; i < monitor.events[inst].size(); i++) begin
+      chc_race_event entry = monitor.events[inst][i];
+      if (entry.kind == RaceReq && entry.cycle >= cycle && entry.req.op inside {ReqRdShared, ReqRdOwn})
+        found++;
+    end
+    return found;
+  endfunction
+
+  function int fills_since(longint cycle);
+    int found = 0;
+    for (int i = 0; i < monitor.events[inst].size(); i++) begin
+      if (monitor.events[inst][i].kind == RaceFdat && monitor.events[inst][i].cycle >= cycle)
+        found++;
+    end
+    return found;
+  endfunction
+
+  task body();
+    addr_t lines[$];
+    data_t old_values[line_t];
+    chc_race_op reads[$];
+    chc_race_op hosts[$];
+    chc_race_event requests[$];
+    chc_race_op op;
+    longint start_cycle;
+    int kinds[3] = '{0, 2, 1};
+    int count = 0;
+    int steady = 0;
+    int reached = 0;
+    bit ok;
+
+    start();
+    home.hold_grants[inst] = 1;
+    start_cycle = monitor.now;
+    for (int i = 0; i < Trackers + 16; i++) begin
+      lines.push_back(set_line(i % Banks, 8 + i / Banks, 3));
+      old_values[line_of(lines[i])] = value_of(lines[i]);
+      start_read(inst, lines[i], op);
+      reads.push_back(op);
+    end
+
+    // all trackers wait for their GO
+    while (steady < 100) begin
+      home.wait_cycles(1);
+      if (requests_since(start_cycle) == count) steady++;
+      else steady = 0;
+      count = requests_since(start_cycle);
+    end
+    $display("%s: %0d requests outstanding", name, count);
+    if (count != Trackers) fail($sformatf("%0d requests outstanding, expected %0d", count, Trackers));
+    for (int i = 0; i < monitor.events[inst].size() && requests.size() < 3; i++) begin
+      chc_race_event entry = monitor.events[inst][i];
+      if (entry.kind == RaceReq && entry.cycle >= start_cycle) requests.push_back(entry);
+    end
+
+    // GO without data, then a snoop of each line
+    foreach (requests[i]) home.release_go(inst, requests[i].req.addr);
+    home.wait_cycles(20);
+    foreach (requests[i]) begin
+      start_host(kinds[i], {requests[i].req.addr, 6'b0}, op);
+      hosts.push_back(op);
+    end
+    home.wait_cycles(100);
+    foreach (requests[i]) begin
+      chc_race_event go = monitor.find_rsp(inst, RspGo, requests[i].req.tag, requests[i].cycle);
+      chc_race_event snoop = monitor.find_snp(inst, requests[i].req.addr, start_cycle);
+      string what = $sformatf("%s of a line with GO and no data", snoop_of(kinds[i]).name());
+      if (go == null || snoop == null) begin
+        fail($sformatf("%s: GO or snoop not seen", what));
+        continue;
+      end
+      if (snoop.cycle <= go.cycle) fail($sformatf("%s: snoop ahead of the GO", what));
+      if (monitor.find_srsp(inst, snoop.snp.tag, snoop.cycle) != null)
+        fail($sformatf("%s: answered before the fill data arrived", what));
+      if (hosts[i].done) fail($sformatf("%s: host access ended before the fill", what));
+      if (fills_since(start_cycle) == 0 && requests_since(start_cycle) == Trackers) reached++;
+    end
+
+    // the data lets the fills finish, and the snoops are answered from the state they leave
+    foreach (requests[i]) home.release_grant(inst, requests[i].req.addr);
+    foreach (requests[i]) begin
+      chc_race_event snoop;
+      chc_race_event answer;
+      chc_race_event fill;
+      string what = $sformatf("%s of a line with GO and no data", snoop_of(kinds[i]).name());
+      srsp_op_e op_expected = kinds[i] == 0 ? SrspRspS : kinds[i] == 1 ? SrspRspV : SrspRspI;
+      wait_done(hosts[i], 2000, what, ok);
+      if (!ok) return;
+      wait_answer(inst, requests[i].req.addr, start_cycle, 1, snoop, answer);
+      fill = monitor.find_fdat(inst, requests[i].req.tag, start_cycle);
+      check_answer(answer, what, op_expected, 1'b0, '0);
+      if (fill == null || answer == null || answer.cycle <= fill.cycle)
+        fail($sformatf("%s: answered before its fill data", what));
+      if (kinds[i] != 2 && hosts[i].data !== old_values[requests[i].req.addr])
+        fail($sformatf("%s: host got %h, expected %h", what, hosts[i].data,
+                       old_values[requests[i].req.addr]));
+    end
+
+    home.hold_grants[inst] = 0;
+    home.release_grants(inst);
+    foreach (reads[i]) begin
+      wait_done(reads[i], 3000, "read", ok);
+      if (!ok) return;
+      check_read(reads[i], lines[i], old_values[line_of(lines[i])], "read behind busy trackers");
+    end
+    $display("%s: %0d of 3 snoops met a granted tracker with every tracker busy", name, reached);
+    if (reached != 3) fail($sformatf("only %0d of 3 snoops met the intended state", reached));
+    wait_quiet();
+    read_back();
+    home.print_stats();
+  endtask
+
+endclass
+
 task chc_home::run_race_test(string name, output bit handled);
   chc_home_test test;
   handled = 1;
@@ -1220,6 +1343,10 @@ task chc_home::run_race_test(string name, output bit handled);
     end
     "race_credit_drain": begin
       chc_test_race_credit_drain t = new(this);
+      test = t;
+    end
+    "race_granted_snoop": begin
+      chc_test_race_granted_snoop t = new(this);
       test = t;
     end
     default: handled = 0;
