@@ -1321,6 +1321,117 @@ class chc_test_race_granted_snoop extends chc_race_test;
 
 endclass
 
+// a fill answering five reads of one tracker while the other banks hit, under R backpressure
+class chc_test_race_secondaries extends chc_race_test;
+
+  function new(chc_home home);
+    super.new(home, "race_secondaries");
+  endfunction
+
+  task round(int number, output bit reached);
+    addr_t missed = set_line(0, 160 + number, 0);
+    addr_t hits[$];
+    chc_race_op primary[$];
+    chc_race_op others[$];
+    addr_t other_lines[$];
+    chc_race_op op;
+    chc_race_event request;
+    chc_race_event go;
+    chc_race_event data;
+    longint start_cycle;
+    longint release_cycle;
+    longint ready;
+    longint first_hit = 0;
+    longint last_hit = 0;
+    bit ok;
+
+    reached = 0;
+    for (int bank = 1; bank < Banks; bank++) begin
+      for (int i = 0; i < 8; i++) begin
+        data_t data;
+        hits.push_back(set_line(bank, 160 + number, i));
+        cluster_read(inst, hits[$], data);
+        void'(value_of(hits[$]));
+      end
+    end
+    wait_quiet();
+
+    // the miss and four reads that join it
+    cluster.set_r_ready(inst, 30);
+    home.hold_grants[inst] = 1;
+    start_cycle = monitor.now;
+    for (int i = 0; i <= Secondaries; i++) begin
+      start_read(inst, missed, op);
+      primary.push_back(op);
+      home.wait_cycles(1);
+    end
+    wait_req(inst, line_of(missed), start_cycle, 200, request);
+    home.wait_cycles(20);
+    if (request == null) begin
+      fail("no request for the missed line");
+      return;
+    end
+    if (monitor.count_req(inst, line_of(missed)) != 1)
+      fail($sformatf("%0d requests for one line", monitor.count_req(inst, line_of(missed))));
+    foreach (primary[i]) if (primary[i].done) fail("a read of the missed line ended before its fill");
+
+    // hits in the other banks, one a cycle, with the fill released in the middle
+    for (int i = 0; i < 60; i++) begin
+      start_read(inst, hits[i%hits.size()], op);
+      others.push_back(op);
+      other_lines.push_back(hits[i%hits.size()]);
+      if (i == 20) begin
+        release_cycle = monitor.now;
+        home.hold_grants[inst] = 0;
+        home.release_grant(inst, line_of(missed));
+      end
+      home.wait_cycles(1);
+    end
+    foreach (primary[i]) begin
+      wait_done(primary[i], 3000, "read of the missed line", ok);
+      if (!ok) return;
+      check_read(primary[i], missed, value_of(missed), "secondary read");
+    end
+    foreach (others[i]) begin
+      wait_done(others[i], 3000, "hit", ok);
+      if (!ok) return;
+      check_read(others[i], other_lines[i], value_of(other_lines[i]), "hit beside the fill");
+    end
+    cluster.set_r_ready(inst, 100);
+
+    // hits were issued on every cycle around the fill's GO and data
+    go = monitor.find_rsp(inst, RspGo, request.req.tag, request.cycle);
+    data = monitor.find_fdat(inst, request.req.tag, request.cycle);
+    if (go == null || data == null) begin
+      fail("GO or data of the missed line not seen");
+      return;
+    end
+    ready = go.cycle > data.cycle ? go.cycle : data.cycle;
+    first_hit = others[0].t_start;
+    last_hit = others[$].t_start;
+    foreach (primary[i]) if (primary[i].t_end <= ready) fail("a read of the missed line ended early");
+    $display("%s: round %0d, fill ready at %0d, hits issued from %0d to %0d", name, number, ready,
+             first_hit, last_hit);
+    reached = first_hit + 10 <= ready && ready + 10 <= last_hit;
+    wait_quiet();
+  endtask
+
+  task body();
+    int count = 0;
+    start();
+    for (int number = 0; number < 4; number++) begin
+      bit reached;
+      round(number, reached);
+      count += reached;
+    end
+    read_back();
+    $display("%s: %0d of 4 fills met a stream of hits", name, count);
+    if (count != 4) fail($sformatf("only %0d of 4 fills met a stream of hits", count));
+    home.print_stats();
+  endtask
+
+endclass
+
 task chc_home::run_race_test(string name, output bit handled);
   chc_home_test test;
   handled = 1;
@@ -1347,6 +1458,10 @@ task chc_home::run_race_test(string name, output bit handled);
     end
     "race_granted_snoop": begin
       chc_test_race_granted_snoop t = new(this);
+      test = t;
+    end
+    "race_secondaries": begin
+      chc_test_race_secondaries t = new(this);
       test = t;
     end
     default: handled = 0;
