@@ -1432,6 +1432,126 @@ class chc_test_race_secondaries extends chc_race_test;
 
 endclass
 
+// fills of two banks ready together while a snoop takes the slot of one of them
+class chc_test_race_fill_snoop extends chc_race_test;
+
+  int reached;
+
+  function new(chc_home home);
+    super.new(home, "race_fill_snoop");
+  endfunction
+
+  // the snoop is started offset cycles after both grants are released
+  task trial(int number, int offset);
+    addr_t snooped = set_line(0, 220 + number, 1);
+    addr_t first = set_line(0, 180 + number, 2);
+    addr_t second = set_line(1, 180 + number, 2);
+    chc_race_op reads[2];
+    chc_race_op host;
+    chc_race_event requests[2];
+    chc_race_event gos[2];
+    chc_race_event datas[2];
+    chc_race_event fills[2];
+    chc_race_event snoop_tag;
+    chc_race_event snoop;
+    chc_race_event answer;
+    addr_t missed[2] = '{first, second};
+    longint start_cycle;
+    longint ready;
+    data_t data;
+    string what = $sformatf("trial %0d (offset %0d)", number, offset);
+    bit ok;
+
+    cluster_read(inst, snooped, data);
+    void'(value_of(snooped));
+    wait_quiet();
+    home.hold_grants[inst] = 1;
+    start_cycle = monitor.now;
+    foreach (missed[i]) start_read(inst, missed[i], reads[i]);
+    foreach (missed[i]) begin
+      wait_req(inst, line_of(missed[i]), start_cycle, 200, requests[i]);
+      if (requests[i] == null) begin
+        fail($sformatf("%s: no request for %h", what, missed[i]));
+        return;
+      end
+    end
+    home.wait_cycles(10);
+
+    fork
+      begin
+        if (offset < 0) home.wait_cycles(-offset);
+        home.hold_grants[inst] = 0;
+        home.release_grant(inst, line_of(first));
+        home.release_grant(inst, line_of(second));
+      end
+      begin
+        if (offset > 0) home.wait_cycles(offset);
+        start_host(2, snooped, host);
+      end
+    join
+    foreach (reads[i]) begin
+      wait_done(reads[i], 2000, "read", ok);
+      if (!ok) return;
+      check_read(reads[i], missed[i], value_of(missed[i]), what);
+    end
+    wait_done(host, 2000, "host write", ok);
+    if (!ok) return;
+    wait_answer(inst, line_of(snooped), start_cycle, 1, snoop, answer);
+    check_answer(answer, what, SrspRspI, 1'b0, '0);
+
+    foreach (missed[i]) begin
+      gos[i] = monitor.find_rsp(inst, RspGo, requests[i].req.tag, requests[i].cycle);
+      datas[i] = monitor.find_fdat(inst, requests[i].req.tag, requests[i].cycle);
+      fills[i] = monitor.find_tag(inst, line_of(missed[i]), requests[i].cycle, int'(StE));
+      if (gos[i] == null || datas[i] == null || fills[i] == null) begin
+        fail($sformatf("%s: GO, data or fill of %h not seen", what, missed[i]));
+        return;
+      end
+    end
+    snoop_tag = monitor.find_tag(inst, line_of(snooped), start_cycle, int'(StI));
+    if (snoop_tag == null) begin
+      fail($sformatf("%s: the snoop wrote no tag", what));
+      return;
+    end
+    ready = gos[0].cycle > datas[0].cycle ? gos[0].cycle : datas[0].cycle;
+    $display("%s: %s, fill 0 ready at %0d decided at %0d, fill 1 decided at %0d, snoop decided at %0d",
+             name, what, ready, fills[0].cycle, fills[1].cycle, snoop_tag.cycle);
+    fill_wait.push_back(fills[0].cycle - ready);
+    snoop_lead.push_back(fills[0].cycle - snoop_tag.cycle);
+    fill_gap.push_back(fills[1].cycle - fills[0].cycle);
+    wait_quiet();
+  endtask
+
+  longint fill_wait[$];
+  longint snoop_lead[$];
+  longint fill_gap[$];
+
+  // the bank 0 fill came later than it does alone, right behind the snoop, next to the other fill
+  function int displaced();
+    longint fastest = fill_wait[0];
+    int count = 0;
+    foreach (fill_wait[i]) if (fill_wait[i] < fastest) fastest = fill_wait[i];
+    foreach (fill_wait[i]) begin
+      if (fill_wait[i] > fastest && snoop_lead[i] > 0 && snoop_lead[i] <= 3 &&
+          fill_gap[i] >= -2 && fill_gap[i] <= 2)
+        count++;
+    end
+    return count;
+  endfunction
+
+  task body();
+    start();
+    for (int offset = -8; offset <= 8; offset++) trial(offset + 8, offset);
+    reached = displaced();
+    read_back();
+    $display("%s: %0d snoops took the slot of a ready fill beside a fill of another bank", name,
+             reached);
+    if (reached == 0) fail("no snoop took the slot of a ready fill beside a fill of another bank");
+    home.print_stats();
+  endtask
+
+endclass
+
 task chc_home::run_race_test(string name, output bit handled);
   chc_home_test test;
   handled = 1;
@@ -1462,6 +1582,10 @@ task chc_home::run_race_test(string name, output bit handled);
     end
     "race_secondaries": begin
       chc_test_race_secondaries t = new(this);
+      test = t;
+    end
+    "race_fill_snoop": begin
+      chc_test_race_fill_snoop t = new(this);
       test = t;
     end
     default: handled = 0;
