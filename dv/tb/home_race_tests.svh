@@ -1552,6 +1552,343 @@ class chc_test_race_fill_snoop extends chc_race_test;
 
 endclass
 
+// GO_ERR for a tracker with four requests waiting behind its primary
+class chc_test_race_go_err extends chc_race_test;
+
+  int reached;
+
+  function new(chc_home home);
+    super.new(home, "race_go_err");
+  endfunction
+
+  task round(int number, bit write_first);
+    addr_t addr = set_line(number % Banks, 240 + number, 5);
+    line_t line = line_of(addr);
+    data_t original = value_of(addr);
+    chc_race_op ops[$];
+    bit writes[$];
+    chc_race_op op;
+    chc_race_event request;
+    chc_race_event refusal;
+    chc_race_event freed;
+    longint start_cycle = monitor.now;
+    string what = $sformatf("GO_ERR on a %s tracker", write_first ? "RdOwn" : "RdShared");
+    data_t data;
+    bit ok;
+
+    home.refuse_line[line] = 1;
+    home.hold_grants[inst] = 1;
+    if (write_first) start_write(inst, addr, 1, op);
+    else start_read(inst, addr, op);
+    ops.push_back(op);
+    writes.push_back(write_first);
+    wait_req(inst, line, start_cycle, 200, request);
+    if (request == null) begin
+      fail($sformatf("%s: no request", what));
+      return;
+    end
+    for (int i = 0; i < Secondaries; i++) begin
+      if (i % 2 == 0) start_write(inst, addr, 1, op);
+      else start_read(inst, addr, op);
+      ops.push_back(op);
+      writes.push_back(i % 2 == 0);
+      home.wait_cycles(2);
+    end
+    home.wait_cycles(30);
+    foreach (ops[i]) if (ops[i].done) fail($sformatf("%s: request %0d ended early", what, i));
+    home.hold_grants[inst] = 0;
+    home.release_grant(inst, line);
+    foreach (ops[i]) begin
+      wait_done(ops[i], 2000, $sformatf("%s: request %0d", what, i), ok);
+      if (!ok) return;
+    end
+
+    // every request of the list fails, and the way is free again
+    refusal = monitor.find_rsp(inst, RspGoErr, request.req.tag, request.cycle);
+    if (refusal == null) begin
+      fail($sformatf("%s: no GO_ERR seen", what));
+      return;
+    end
+    foreach (ops[i]) begin
+      if (!ops[i].err) fail($sformatf("%s: request %0d not answered SLVERR", what, i));
+      if (ops[i].t_end <= refusal.cycle) fail($sformatf("%s: request %0d ended before GO_ERR", what, i));
+    end
+    if (monitor.count_req(inst, line) != 1)
+      fail($sformatf("%s: %0d requests for one line", what, monitor.count_req(inst, line)));
+    freed = monitor.find_tag(inst, line, refusal.cycle, int'(StI));
+    if (freed == null) fail($sformatf("%s: the way did not return to I", what));
+    else reached++;
+    home.refuse_line.delete(line);
+
+    // the refused writes are gone, and the line works again
+    latest[line] = original;
+    cluster_read(inst, addr, data);
+    if (data !== original)
+      fail($sformatf("%s: later read returned %h, expected %h", what, data, original));
+    start_write(inst, addr, 1, op);
+    wait_done(op, 2000, "later write", ok);
+    if (op.err) fail($sformatf("%s: later write answered SLVERR", what));
+    cluster_read(inst, addr, data);
+    if (data !== value_of(addr))
+      fail($sformatf("%s: read after the later write returned %h, expected %h", what, data,
+                     value_of(addr)));
+    wait_quiet();
+  endtask
+
+  task body();
+    start();
+    for (int number = 0; number < 4; number++) round(number, number % 2);
+    read_back();
+    if (reached != 4) fail($sformatf("only %0d of 4 refusals freed their way", reached));
+    home.print_stats();
+  endtask
+
+endclass
+
+// messages that no state expects are dropped and recorded, and traffic goes on
+class chc_test_race_stray_msgs extends chc_race_test;
+
+  localparam logic [ApbAddrWidth-1:0] IrqStatus = 12'h020;
+  localparam logic [ApbAddrWidth-1:0] IrqEnable = 12'h024;
+  localparam logic [ApbAddrWidth-1:0] ErrStatus = 12'h030;
+  localparam logic [ApbAddrWidth-1:0] ErrFirst = 12'h034;
+  localparam logic [ApbAddrWidth-1:0] ErrAddrLow = 12'h038;
+  localparam logic [ApbAddrWidth-1:0] ErrAddrHigh = 12'h03C;
+
+  int seen;
+
+  function new(chc_home home);
+    super.new(home, "race_stray_msgs");
+  endfunction
+
+  task check_reg(logic [ApbAddrWidth-1:0] addr, logic [ApbDataWidth-1:0] expected, string what);
+    logic [ApbDataWidth-1:0] data;
+    bit slverr;
+    home.apb_read(inst, addr, data, slverr);
+    if (slverr) fail($sformatf("%s: read of %h answered PSLVERR", what, addr));
+    else if (data !== expected)
+      fail($sformatf("%s: register %h reads %h, expected %h", what, addr, data, expected));
+  endtask
+
+  task write_reg(logic [ApbAddrWidth-1:0] addr, logic [ApbDataWidth-1:0] data);
+    bit slverr;
+    home.apb_write(inst, addr, data, slverr);
+    if (slverr) fail($sformatf("write of %h to %h answered PSLVERR", data, addr));
+  endtask
+
+  // partial writes then reads of twenty lines in one set of each bank, so evictions flow as well
+  task traffic(int number);
+    chc_race_op ops[$];
+    addr_t lines[$];
+    chc_race_op op;
+    bit ok;
+    for (int i = 0; i < 80; i++) begin
+      lines.push_back(set_line(i % Banks, 100 + number, i / Banks));
+      start_write(inst, lines[i], 1, op);
+      ops.push_back(op);
+    end
+    foreach (ops[i]) begin
+      wait_done(ops[i], 4000, "write", ok);
+      if (!ok) return;
+      if (ops[i].err) fail($sformatf("write of %h answered SLVERR", lines[i]));
+    end
+    ops.delete();
+    foreach (lines[i]) begin
+      start_read(inst, lines[i], op);
+      ops.push_back(op);
+    end
+    foreach (ops[i]) begin
+      wait_done(ops[i], 4000, "read", ok);
+      if (!ok) return;
+      check_read(ops[i], lines[i], value_of(lines[i]), "traffic after a dropped message");
+    end
+    wait_quiet();
+  endtask
+
+  // the message reached an idle instance
+  task expect_wire(race_event_e kind, int code, int tag, longint after, string what);
+    chc_race_event entry = null;
+    home.wait_cycles(20);
+    for (int i = 0; i < monitor.events[inst].size() && entry == null; i++) begin
+      chc_race_event candidate = monitor.events[inst][i];
+      if (candidate.cycle < after || candidate.kind != kind) continue;
+      if (kind == RaceRsp && int'(candidate.rsp.op) == code && int'(candidate.rsp.tag) == tag)
+        entry = candidate;
+      if (kind == RaceFdat && int'(candidate.fdat.tag) == tag) entry = candidate;
+      if (kind == RaceSnp && int'(candidate.snp.op) == code) entry = candidate;
+    end
+    if (entry == null) fail($sformatf("%s never reached the instance", what));
+    else seen++;
+  endtask
+
+  task body();
+    rsp_msg_t rsp;
+    dat_msg_t fdat;
+    chc_home_snoop reserved;
+    longint start_cycle;
+
+    start();
+    check_reg(ErrStatus, 32'h0, "after reset");
+    check_reg(IrqStatus, 32'h0, "after reset");
+    traffic(0);
+
+    // GO for a free tracker
+    if (!home.idle()) fail("instance busy before the stray GO");
+    start_cycle = monitor.now;
+    rsp = '{op: RspGo, grant: GrantE, err: 1'b0, tag: 6'd7};
+    home.inject_rsp(inst, rsp);
+    expect_wire(RaceRsp, int'(RspGo), 7, start_cycle, "GO for a free tracker");
+    check_reg(ErrStatus, 32'h0000_1001, "GO for a free tracker");
+    check_reg(ErrFirst, 32'h1, "GO for a free tracker");
+    check_reg(ErrAddrLow, 32'h0, "GO for a free tracker");
+    check_reg(ErrAddrHigh, 32'h0, "GO for a free tracker");
+    check_reg(IrqStatus, 32'h2, "GO for a free tracker");
+    traffic(1);
+
+    // WbAck for a free entry, recorded beside the first
+    start_cycle = monitor.now;
+    rsp = '{op: RspWbAck, grant: GrantS, err: 1'b0, tag: 6'd9};
+    home.inject_rsp(inst, rsp);
+    expect_wire(RaceRsp, int'(RspWbAck), 9, start_cycle, "WbAck for a free entry");
+    check_reg(ErrStatus, 32'h0000_1401, "WbAck for a free entry");
+    check_reg(ErrFirst, 32'h1, "WbAck for a free entry");
+
+    // clearing the cause bits alone keeps the protocol bit
+    write_reg(ErrStatus, 32'h0000_1f00);
+    check_reg(ErrStatus, 32'h0000_0001, "cause bits cleared");
+
+    // a data beat for a free tracker
+    start_cycle = monitor.now;
+    fdat.tag = 6'd11;
+    fdat.data = random_data();
+    home.inject_fdat(inst, fdat);
+    expect_wire(RaceFdat, 0, 11, start_cycle, "data beat for a free tracker");
+    check_reg(ErrStatus, 32'h0000_0801, "data beat for a free tracker");
+    traffic(2);
+
+    // reserved RSP opcode, with the interrupt enabled
+    write_reg(ErrStatus, 32'h0000_1f0f);
+    write_reg(IrqStatus, 32'h2);
+    check_reg(ErrStatus, 32'h0, "all cleared");
+    check_reg(IrqStatus, 32'h0, "all cleared");
+    write_reg(IrqEnable, 32'h2);
+    if (home.vif[inst].irq !== 1'b0) fail("irq_o high with no cause");
+    start_cycle = monitor.now;
+    rsp = '{op: rsp_op_e'(3'd5), grant: GrantS, err: 1'b0, tag: 6'd3};
+    home.inject_rsp(inst, rsp);
+    expect_wire(RaceRsp, 5, 3, start_cycle, "reserved RSP opcode");
+    check_reg(ErrStatus, 32'h0000_0101, "reserved RSP opcode");
+    check_reg(ErrFirst, 32'h1, "reserved RSP opcode");
+    check_reg(IrqStatus, 32'h2, "reserved RSP opcode");
+    if (home.vif[inst].irq !== 1'b1) fail("irq_o low with an enabled cause");
+
+    // reserved SNP opcode, which gets no answer
+    write_reg(ErrStatus, 32'h0000_0100);
+    start_cycle = monitor.now;
+    reserved = home.inject_snoop(inst, 2'd3, line_of(set_line(0, 100, 0)));
+    expect_wire(RaceSnp, 3, 0, start_cycle, "reserved SNP opcode");
+    home.wait_cycles(40);
+    if (monitor.find_srsp(inst, reserved.tag, start_cycle) != null)
+      fail("the reserved snoop was answered");
+    check_reg(ErrStatus, 32'h0000_0101, "reserved SNP opcode");
+    traffic(3);
+
+    // every dropped message gave its credit back
+    wait_quiet();
+    home.wait_cycles(20);
+    if (home.link[inst].rsp_credits != int'(home.cfg.rsp_credits) ||
+        home.link[inst].fdat_credits != int'(home.cfg.fdat_credits) ||
+        home.link[inst].snp_credits != int'(home.cfg.snp_credits))
+      fail($sformatf("home holds %0d RSP, %0d FDAT and %0d SNP credits after the drops",
+                     home.link[inst].rsp_credits, home.link[inst].fdat_credits,
+                     home.link[inst].snp_credits));
+    write_reg(IrqEnable, 32'h0);
+    write_reg(ErrStatus, 32'h0000_1f0f);
+    write_reg(IrqStatus, 32'h3);
+    read_back();
+    if (seen != 5) fail($sformatf("only %0d of 5 stray messages reached the instance", seen));
+    home.print_stats();
+  endtask
+
+endclass
+
+// snoops of a line in a region that the instance owns are answered RspI without a lookup
+class chc_test_race_local_snoop extends chc_race_test;
+
+  localparam logic [ApbAddrWidth-1:0] FlipCtrl = 12'h010;
+  localparam logic [ApbAddrWidth-1:0] FlipStatus = 12'h014;
+
+  function new(chc_home home);
+    super.new(home, "race_local_snoop");
+  endfunction
+
+  task flip(region_t region, owner_t owner);
+    bit slverr;
+    logic [ApbDataWidth-1:0] status;
+    int polls = 0;
+    home.apb_write(inst, FlipCtrl, (32'h1 << 31) | (32'(owner) << 16) | 32'(region), slverr);
+    if (slverr) fail("flip start refused");
+    do begin
+      home.wait_cycles(16);
+      home.apb_read(inst, FlipStatus, status, slverr);
+      polls++;
+    end while (status[0] && polls < 4000);
+    if (!(status[1] && !status[2])) fail($sformatf("flip of region %0d ended with status %h", region, status));
+    else home.instance_owner_changed(inst, region, owner);
+  endtask
+
+  task body();
+    region_t region;
+    addr_t lines[3];
+    data_t data;
+    int answered = 0;
+
+    start();
+    region = region_t'(400 + inst);
+    foreach (lines[i]) lines[i] = {home.cfg.hbm_base, region, 21'h0} + addr_t'(i) * 64 * 3;
+    flip(region, owner_of_instance(inst_id_t'(inst)));
+    write_full(inst, lines[0]);
+    cluster_read(inst, lines[1], data);
+    void'(value_of(lines[1]));
+
+    for (int i = 0; i < 6; i++) begin
+      addr_t addr = lines[i % 3];
+      snp_op_e op = snoop_of(i % 3);
+      chc_home_snoop record;
+      chc_race_event snoop;
+      chc_race_event answer;
+      longint start_cycle = monitor.now;
+      string what = $sformatf("%s of local line %h", op.name(), addr);
+      record = home.inject_snoop(inst, op, line_of(addr));
+      wait_answer(inst, line_of(addr), start_cycle, 100, snoop, answer);
+      check_answer(answer, what, SrspRspI, 1'b0, '0);
+      if (snoop != null && answer != null) begin
+        $display("%s: %s answered in %0d cycles", name, what, answer.cycle - snoop.cycle);
+        if (answer.cycle - snoop.cycle > 3)
+          fail($sformatf("%s: answered after %0d cycles, a lookup takes longer than 3",
+                         what, answer.cycle - snoop.cycle));
+        if (monitor.find_tag(inst, line_of(addr), snoop.cycle) != null)
+          fail($sformatf("%s: the snoop changed the line's tag", what));
+        else answered++;
+      end
+      home.wait_cycles(10);
+    end
+
+    // the lines are still held, and go back to the home with their data
+    foreach (lines[i]) begin
+      cluster_read(inst, lines[i], data);
+      if (data !== value_of(lines[i]))
+        fail($sformatf("read of local line %h returned %h, expected %h", lines[i], data,
+                       value_of(lines[i])));
+    end
+    flip(region, OwnerHome);
+    read_back();
+    if (answered != 6) fail($sformatf("only %0d of 6 snoops answered without a lookup", answered));
+    home.print_stats();
+  endtask
+
+endclass
+
 task chc_home::run_race_test(string name, output bit handled);
   chc_home_test test;
   handled = 1;
@@ -1586,6 +1923,18 @@ task chc_home::run_race_test(string name, output bit handled);
     end
     "race_fill_snoop": begin
       chc_test_race_fill_snoop t = new(this);
+      test = t;
+    end
+    "race_go_err": begin
+      chc_test_race_go_err t = new(this);
+      test = t;
+    end
+    "race_stray_msgs": begin
+      chc_test_race_stray_msgs t = new(this);
+      test = t;
+    end
+    "race_local_snoop": begin
+      chc_test_race_local_snoop t = new(this);
       test = t;
     end
     default: handled = 0;
