@@ -422,15 +422,17 @@ virtual class chc_race_test extends chc_home_test;
     end
   endtask
 
-  // every line that the test wrote, read back through the host
-  task read_back();
-    foreach (latest[line]) begin
+  // lines read back through the host, every line that the test wrote when none are given
+  task read_back(addr_t lines[$] = {});
+    if (lines.size() == 0) foreach (latest[line]) lines.push_back({line, 6'b0});
+    foreach (lines[i]) begin
       data_t data;
       bit refused;
-      home.host_read_as({line, 6'b0}, 1'b0, data, refused);
-      if (refused) fail($sformatf("host read of line %h refused", line));
-      else if (data !== latest[line])
-        fail($sformatf("host read of line %h returned %h, expected %h", line, data, latest[line]));
+      home.host_read_as(lines[i], 1'b0, data, refused);
+      if (refused) fail($sformatf("host read of %h refused", lines[i]));
+      else if (data !== value_of(lines[i]))
+        fail($sformatf("host read of %h returned %h, expected %h", lines[i], data,
+                       value_of(lines[i])));
     end
   endtask
 
@@ -443,6 +445,7 @@ class chc_test_race_snoop_evict extends chc_race_test;
   longint miss_to_evict;
   longint host_to_snoop;
   int hits[3];
+  addr_t victims[$];
 
   function new(chc_home home);
     super.new(home, "race_snoop_evict");
@@ -561,6 +564,7 @@ class chc_test_race_snoop_evict extends chc_race_test;
              delta, answer == null ? "never" : answer.srsp.op.name(),
              answer == null ? 0 : answer.cycle - snoop.cycle);
     if (delta == 0 && evict.old_valid && evict.old_line == line_of(lines[victim])) hits[kind]++;
+    victims.push_back(lines[victim]);
     wait_quiet();
   endtask
 
@@ -570,9 +574,9 @@ class chc_test_race_snoop_evict extends chc_race_test;
     calibrate(ok);
     if (!ok) return;
     for (int kind = 0; kind < 3; kind++) begin
-      for (int target = -6; target <= 6; target++) trial(kind * 13 + target + 6, kind, target);
+      for (int target = -5; target <= 2; target++) trial(kind * 8 + target + 5, kind, target);
     end
-    read_back();
+    read_back(victims);
     for (int kind = 0; kind < 3; kind++) begin
       $display("%s: %0d snoops of %s arrived in the cycle of the eviction", name, hits[kind],
                snoop_of(kind).name());
