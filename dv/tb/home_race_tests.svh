@@ -1893,6 +1893,126 @@ class chc_test_race_local_snoop extends chc_race_test;
 
 endclass
 
+// a partial write that joins a miss in the last cycles before its fill reads the line
+class chc_test_race_write_fill_edge extends chc_race_test;
+
+  longint write_to_tag;
+  longint release_to_fill;
+  int merged_close[2];
+
+  function new(chc_home home);
+    super.new(home, "race_write_fill_edge");
+  endfunction
+
+  // how long a write takes to its tag write, from a hit on an E line
+  task calibrate(output bit ok);
+    addr_t addr = set_line(3, 250, 7);
+    chc_race_op op;
+    chc_race_event upgrade;
+    data_t data;
+    longint start_cycle;
+    cluster_read(inst, addr, data);
+    wait_quiet();
+    start_cycle = monitor.now;
+    start_write(inst, addr, 1, op);
+    wait_done(op, 1000, "write hit", ok);
+    if (!ok) return;
+    upgrade = monitor.find_tag(inst, line_of(addr), start_cycle, int'(StM));
+    if (upgrade == null) begin
+      fail("a write hit on an E line wrote no tag");
+      ok = 0;
+      return;
+    end
+    write_to_tag = upgrade.cycle - start_cycle;
+    wait_quiet();
+  endtask
+
+  // the write is started offset cycles after the grant is released
+  task trial(int number, int offset);
+    addr_t addr = set_line(number % Banks, 200 + number, 7);
+    line_t line = line_of(addr);
+    data_t original = value_of(addr);
+    chc_race_op read;
+    chc_race_op write;
+    chc_race_op later;
+    chc_race_event request;
+    chc_race_event fill;
+    longint start_cycle = monitor.now;
+    longint release_cycle;
+    longint write_cycle;
+    longint lead;
+    string what = $sformatf("trial %0d (offset %0d)", number, offset);
+    bit merged;
+    bit ok;
+
+    home.hold_grants[inst] = 1;
+    start_read(inst, addr, read);
+    wait_req(inst, line, start_cycle, 200, request);
+    if (request == null) begin
+      fail($sformatf("%s: no request", what));
+      return;
+    end
+    home.wait_cycles(10);
+    fork
+      begin
+        if (offset < 0) home.wait_cycles(-offset);
+        release_cycle = monitor.now;
+        home.hold_grants[inst] = 0;
+        home.release_grant(inst, line);
+      end
+      begin
+        if (offset > 0) home.wait_cycles(offset);
+        write_cycle = monitor.now;
+        start_write(inst, addr, 1, write);
+      end
+    join
+    wait_done(read, 2000, "read", ok);
+    wait_done(write, 2000, "write", ok);
+    if (!ok) return;
+    if (write.err) fail($sformatf("%s: write answered SLVERR", what));
+
+    // a fill that leaves M merged the write, and its read returns the merged line
+    fill = monitor.find_tag(inst, line, request.cycle);
+    while (fill != null && fill.tag.state == StP) fill = monitor.find_tag(inst, line, fill.cycle + 1);
+    if (fill == null) begin
+      fail($sformatf("%s: the fill wrote no tag", what));
+      return;
+    end
+    merged = fill.tag.state == StM;
+    if (!merged && fill.tag.state != StE)
+      fail($sformatf("%s: fill left state %s", what, fill.tag.state.name()));
+    check_read(read, addr, merged ? value_of(addr) : original, what);
+    start_read(inst, addr, later);
+    wait_done(later, 2000, "later read", ok);
+    if (!ok) return;
+    check_read(later, addr, value_of(addr), what);
+    if (number == 0) release_to_fill = fill.cycle - release_cycle;
+    lead = fill.cycle - (write_cycle + write_to_tag);
+    $display("%s: %s, fill decided %s at %0d, write decided near %0d", name, what,
+             fill.tag.state.name(), fill.cycle, write_cycle + write_to_tag);
+    if (merged && (lead == 1 || lead == 2)) merged_close[lead-1]++;
+    wait_quiet();
+  endtask
+
+  task body();
+    bit ok;
+    start();
+    calibrate(ok);
+    if (!ok) return;
+    trial(0, 60);
+    for (int target = -1; target <= 5; target++)
+      trial(target + 2, int'(release_to_fill) - int'(write_to_tag) - target);
+    read_back();
+    // the fill reads the row that the write's S4 writes in the same cycle or one cycle earlier
+    $display("%s: writes merged one cycle (%0d) and two cycles (%0d) before their fill", name,
+             merged_close[0], merged_close[1]);
+    if (merged_close[0] == 0 || merged_close[1] == 0)
+      fail("no write joined its tracker one or two cycles before the fill");
+    home.print_stats();
+  endtask
+
+endclass
+
 task chc_home::run_race_test(string name, output bit handled);
   chc_home_test test;
   handled = 1;
@@ -1939,6 +2059,10 @@ task chc_home::run_race_test(string name, output bit handled);
     end
     "race_local_snoop": begin
       chc_test_race_local_snoop t = new(this);
+      test = t;
+    end
+    "race_write_fill_edge": begin
+      chc_test_race_write_fill_edge t = new(this);
       test = t;
     end
     default: handled = 0;
