@@ -29,7 +29,8 @@ Findings
      - Each entry has a data-in flag. A snoop on a dirty entry without data is rejected and
        retried from its queue entry, and snoop reads take priority on the table read port.
      - Bank unit run ``bank.snoop_rules`` checks every rule row, a dirty entry without its data
-       included. Top-level test of a snoop in the cycle its line enters the table (planned).
+       included. Top-level run ``top.race_snoop_evict`` (SnpInv, SnpData and SnpProbe swept
+       across the eviction's S2, each also arriving in that cycle).
    * - DR-2
      - A secondary write to a P way is in S4 at t+2 while the fill of that line reads the row at
        the same edge. The RAM returns the old row and the write is lost under M. A read two cycles
@@ -39,7 +40,9 @@ Findings
        The data array bypasses the row written by S4 and the row written one cycle earlier, and the
        other arrays follow the same rule.
      - Bank unit runs ``bank.gaps`` (same-line operations 0, 1 and 2 cycles apart) on RAM models
-       that return X on a collision, and ``prims.ram`` for the collision itself.
+       that return X on a collision, and ``prims.ram`` for the collision itself. Top-level run
+       ``top.race_write_fill_edge`` (a partial write joins its miss one and two cycles before the
+       fill).
    * - DR-3
      - Forwarding the tag row to S1 straight from the decide logic of S2 puts the searches and the
        16-way compare in one path of about 3.3 ns against a 3.0 ns clock.
@@ -56,14 +59,16 @@ Findings
      - Each bank has a response queue after S4, with a place reserved in S0 for each operation
        that will respond. The final form of the reservation is given under DR-18.
      - Bank unit run ``bank.secondaries`` (four secondary reads with the response bus stalled).
-       Top-level test with the other banks hitting under R backpressure (planned).
+       Top-level run ``top.race_secondaries`` (four secondary reads while banks 1 to 3 hit every
+       cycle, R ready 30% of cycles).
    * - DR-5
      - WbAck for entry k is applied in cycle c. A miss to its line searches the table in the same
        cycle, still sees k, and waits on it forever.
      - high
      - An entry or tracker that retires in a cycle does not match in that cycle's S2. An assertion
        checks that the entry a tracker waits on is valid and holds the same line.
-     - Tracker and table unit runs ``trk.dr5``.
+     - Tracker and table unit runs ``trk.dr5``. Top-level run ``top.race_wback_miss`` (a miss
+       decided in the cycle in which its line's WbAck is applied).
    * - DR-6
      - S2 must choose between a DirtyEvict, a CleanEvict, an HBM write and a silent drop, but the
        tag row does not say whether the line came from HBM or from the home, and a wrong guess
@@ -80,8 +85,9 @@ Findings
      - A rejected snoop stays in its snoop queue entry and retries, and its SNP credit returns only
        when it is answered. A new cluster operation enters S0 only while the replay queue has room
        for every cluster operation in S0 to S2.
-     - Tracker and table unit runs ``trk.full`` (every tracker busy). Hot-set top-level test with
-       snoops on granted trackers (planned).
+     - Tracker and table unit runs ``trk.full`` (every tracker busy). Top-level run
+       ``top.race_granted_snoop`` (all 64 trackers busy, snoops on trackers with their GO and no
+       data).
    * - DR-8
      - With all trackers busy, a read of region R is rejected into the replay queue. A flip of R
        passes its drain step and walks the set, and the replayed read later fills the line from the
@@ -131,8 +137,9 @@ Findings
      - medium
      - A fill starts only in the cycle in which S0 of its bank takes it, the fill buffer is read
        off that grant, and at most one fill is offered per cycle.
-     - Assertion ``OneFillBufferRead`` in ``chc_dcc``. Test with fills and snoops meeting in one
-       bank (planned).
+     - Assertion ``OneFillBufferRead`` in ``chc_dcc`` and bank unit run ``bank.fill_snoop``.
+       Top-level run ``top.race_fill_snoop`` (a snoop takes the slot of a ready fill of bank 0
+       while a fill of bank 1 is ready).
 
 
 Later reading
@@ -149,7 +156,7 @@ Each is settled in the specification.
      - Failing case
      - Severity
      - Fix
-     - Assertion ``OneFillBufferRead`` in ``chc_dcc`` and bank unit run ``bank.fill_snoop``.
+     - Covered by
    * - DR-14
      - A flip blocks its region while a write burst to the region has issued only some of its
        beats. The drain step waits for the burst, whose remaining beats are held by the block, so
