@@ -423,8 +423,8 @@ class chc_home;
     case (txn.kind)
       TxRdShared, TxRdOwn: begin
         if (region_refuses(txn.line) || refuse_line.exists(txn.line)) begin
-          if (region_refuses(txn.line) && region_owner[line_region(txn.line)] == dev &&
-              !region_busy[line_region(txn.line)])
+          bit own = region_refuses(txn.line) && region_owner[line_region(txn.line)] == dev;
+          if (own && !region_busy[line_region(txn.line)])
             report_error($sformatf(
                          "device %0d: home request for line %h of its own region", dev, txn.line));
           count("go_err");
@@ -723,12 +723,12 @@ class chc_home;
   // the GO alone goes out, and its data beat stays held
   function void release_go(int dev, line_t line);
     int i = find_held(held_grants[dev], line);
+    chc_home_held held;
     if (i < 0 || held_grants[dev][i].go_sent) return;
-    held_grants[dev][i].go_due = send_rsp(dev, held_grants[dev][i].msg.op,
-                                          held_grants[dev][i].msg.grant, 1'b0,
-                                          held_grants[dev][i].msg.tag, line, 1'b1);
-    held_grants[dev][i].go_sent = 1;
-    if (!held_grants[dev][i].has_fill) held_grants[dev].delete(i);
+    held = held_grants[dev][i];
+    held.go_due = send_rsp(dev, held.msg.op, held.msg.grant, 1'b0, held.msg.tag, line, 1'b1);
+    held.go_sent = 1;
+    if (!held.has_fill) held_grants[dev].delete(i);
   endfunction
 
   function void release_grant(int dev, line_t line);
@@ -741,7 +741,8 @@ class chc_home;
     end else begin
       held.go_due = cycle_count + cfg.latency_out();
     end
-    if (held.has_fill && link[dev].active) link[dev].queue_fdat(held.fill, held.go_due, cycle_count);
+    if (held.has_fill && link[dev].active)
+      link[dev].queue_fdat(held.fill, held.go_due, cycle_count);
     held_grants[dev].delete(i);
   endfunction
 

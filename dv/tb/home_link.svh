@@ -246,8 +246,8 @@ class chc_home_link;
     vif.req_credit  = 1'b0;
     vif.edat_credit = 1'b0;
     vif.srsp_credit = 1'b0;
-    stray_rsp = 1'b0;
     if (!active || vif.link_active !== 1'b1) return;
+    stray_rsp = 1'b0;
 
     // an RSP goes out ahead of a SNP of the same cycle, which the device applies first
     if (rsp_q.size() != 0 && rsp_q[0].due <= cycle && rsp_credits > 0) begin
@@ -305,16 +305,15 @@ class chc_home_link;
     end
   endfunction
 
-  function longint queue_rsp(rsp_msg_t msg, line_t line, bit is_go, longint cycle,
-                            bit stray = 0);
+  function longint queue_rsp(rsp_msg_t msg, line_t line, bit is_go, longint cycle, bit stray = 0);
     home_out_rsp_t entry;
     entry.msg = msg;
-    entry.stray = stray;
     entry.due = cycle + cfg.latency_out() + jitter();
     if (entry.due < last_rsp_due) entry.due = last_rsp_due;
     last_rsp_due = entry.due;
     entry.seq = ++rsp_seq_queued;
     if (is_go) last_go_seq[line] = entry.seq;
+    entry.stray = stray;
     rsp_q.push_back(entry);
     return entry.due;
   endfunction

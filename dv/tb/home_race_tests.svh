@@ -41,7 +41,7 @@ class chc_race_monitor;
     forever begin
       @(posedge home.vif[0].clk_i);
       now++;
-      for (int dev = 0; dev < Devices; dev++) sample(dev);
+      for (int dev = 0; dev < Devices; dev++) sample (dev);
     end
   endtask
 
@@ -55,7 +55,7 @@ class chc_race_monitor;
     if (recording) events[dev].push_back(entry);
   endfunction
 
-  function void sample(int dev);
+  function void sample (int dev);
     virtual chc_link_if vif = home.vif[dev];
     chc_race_event entry;
 
@@ -69,7 +69,7 @@ class chc_race_monitor;
     for (int bank = 0; bank < Banks; bank++) begin
       if (vif.tag_obs[bank].valid === 1'b1) begin
         tag_obs_t obs = vif.tag_obs[bank];
-        longint key = way_key(bank, obs.line, obs.way);
+        longint   key = way_key(bank, obs.line, obs.way);
         entry = new();
         entry.kind = RaceTag;
         entry.bank = bank;
@@ -422,6 +422,17 @@ virtual class chc_race_test extends chc_home_test;
     end
   endtask
 
+  // the home has taken the eviction and holds its WbAck
+  task wait_wback(line_t line);
+    int waited = 0;
+    while (!home.wback_held(
+        inst, line
+    ) && waited < 500) begin
+      home.wait_cycles(1);
+      waited++;
+    end
+  endtask
+
   // lines read back through the host, every line that the test wrote when none are given
   task read_back(addr_t lines[$] = {});
     if (lines.size() == 0) foreach (latest[line]) lines.push_back({line, 6'b0});
@@ -431,8 +442,8 @@ virtual class chc_race_test extends chc_home_test;
       home.host_read_as(lines[i], 1'b0, data, refused);
       if (refused) fail($sformatf("host read of %h refused", lines[i]));
       else if (data !== value_of(lines[i]))
-        fail($sformatf("host read of %h returned %h, expected %h", lines[i], data,
-                       value_of(lines[i])));
+        fail($sformatf(
+             "host read of %h returned %h, expected %h", lines[i], data, value_of(lines[i])));
     end
   endtask
 
@@ -489,8 +500,9 @@ class chc_test_race_snoop_evict extends chc_race_test;
       return;
     end
     host_to_snoop = snoop.cycle - start_cycle;
-    $display("%s: way of tag %0d is the victim, eviction %0d cycles after the miss, snoop %0d cycles after the host access",
-             name, victim, miss_to_evict, host_to_snoop);
+    $display(
+        "%s: way of tag %0d is the victim, eviction %0d cycles after the miss, snoop %0d cycles after the host access",
+        name, victim, miss_to_evict, host_to_snoop);
     wait_quiet();
   endtask
 
@@ -513,7 +525,7 @@ class chc_test_race_snoop_evict extends chc_race_test;
 
     fill_set(inst, bank, set, lines);
     wait_quiet();
-    old_value = value_of(lines[victim]);
+    old_value   = value_of(lines[victim]);
     start_cycle = monitor.now;
     fork
       begin
@@ -581,8 +593,9 @@ class chc_test_race_snoop_evict extends chc_race_test;
       $display("%s: %0d snoops of %s arrived in the cycle of the eviction", name, hits[kind],
                snoop_of(kind).name());
       if (hits[kind] == 0)
-        fail($sformatf("no %s arrived in the cycle in which its line entered the table",
-                       snoop_of(kind).name()));
+        fail($sformatf(
+             "no %s arrived in the cycle in which its line entered the table", snoop_of(kind).name()
+             ));
     end
     home.print_stats();
   endtask
@@ -613,9 +626,9 @@ class chc_test_race_pending_wb extends chc_race_test;
     longint unsigned stale = home.stat("stale_dirty");
     longint start_cycle;
     data_t old_value;
-    string what = $sformatf("trial %0d (%s, %s first)", number, snoop_of(kind).name(),
-                            miss_first ? "miss" : "snoop");
-    int waited = 0;
+    string what = $sformatf(
+        "trial %0d (%s, %s first)", number, snoop_of(kind).name(), miss_first ? "miss" : "snoop"
+    );
     bit ok;
 
     fill_set(inst, number % Banks, 40 + number, lines);
@@ -653,13 +666,11 @@ class chc_test_race_pending_wb extends chc_race_test;
     wait_done(host, 2000, kind_name(kind), ok);
     if (!ok) return;
     if (kind != 2 && host.data !== old_value)
-      fail($sformatf("%s: %s returned %h, expected %h", what, kind_name(kind), host.data, old_value));
+      fail($sformatf("%s: %s returned %h, expected %h", what, kind_name(kind), host.data, old_value
+           ));
 
     // the line's request waits for the acknowledgment
-    while (!home.wback_held(inst, evict.req.addr) && waited < 500) begin
-      home.wait_cycles(1);
-      waited++;
-    end
+    wait_wback(evict.req.addr);
     if (!home.wback_held(inst, evict.req.addr))
       fail($sformatf("%s: the home never acknowledged the eviction", what));
     home.wait_cycles(40);
@@ -671,21 +682,23 @@ class chc_test_race_pending_wb extends chc_race_test;
     if (!ok) return;
     check_read(again, victim, value_of(victim), what);
 
-    wback = monitor.find_rsp(inst, RspWbAck, evict.req.tag, evict.cycle);
+    wback   = monitor.find_rsp(inst, RspWbAck, evict.req.tag, evict.cycle);
     request = monitor.find_req(inst, evict.req.addr, evict.cycle);
     if (wback == null || request == null) fail($sformatf("%s: no WbAck or no request seen", what));
     else begin
       if (request.cycle <= wback.cycle)
-        fail($sformatf("%s: request at %0d not after the WbAck at %0d", what, request.cycle,
-                       wback.cycle));
+        fail($sformatf(
+             "%s: request at %0d not after the WbAck at %0d", what, request.cycle, wback.cycle));
       if (snoop.cycle > evict.cycle && snoop.cycle < wback.cycle) reached++;
     end
     if (kind != 1 && home.stat("stale_dirty") != stale + 1)
-      fail($sformatf("%s: %0d stale DirtyEvicts, expected 1", what, home.stat("stale_dirty") - stale));
-    $display("%s: %s, DirtyEvict at %0d, snoop at %0d answered %s at %0d, WbAck at %0d, request at %0d",
-             name, what, evict.cycle, snoop.cycle, answer == null ? "never" : answer.srsp.op.name(),
-             answer == null ? 0 : answer.cycle, wback == null ? 0 : wback.cycle,
-             request == null ? 0 : request.cycle);
+      fail($sformatf("%s: %0d stale DirtyEvicts, expected 1", what, home.stat("stale_dirty") - stale
+           ));
+    $display(
+        "%s: %s, DirtyEvict at %0d, snoop at %0d answered %s at %0d, WbAck at %0d, request at %0d",
+        name, what, evict.cycle, snoop.cycle, answer == null ? "never" : answer.srsp.op.name(),
+        answer == null ? 0 : answer.cycle, wback == null ? 0 : wback.cycle,
+        request == null ? 0 : request.cycle);
 
     wait_done(miss, 2000, "miss", ok);
     home.hold_wbacks[inst] = 0;
@@ -730,7 +743,6 @@ class chc_test_race_wback_miss extends chc_race_test;
     chc_race_event request;
     longint release_cycle;
     longint read_cycle;
-    int waited = 0;
     string what = $sformatf("trial %0d (offset %0d)", number, offset);
 
     ok = 0;
@@ -744,10 +756,7 @@ class chc_test_race_wback_miss extends chc_race_test;
       return;
     end
     victim = {evict.req.addr, 6'b0};
-    while (!home.wback_held(inst, evict.req.addr) && waited < 500) begin
-      home.wait_cycles(1);
-      waited++;
-    end
+    wait_wback(evict.req.addr);
     if (!home.wback_held(inst, evict.req.addr)) begin
       fail($sformatf("%s: the home never acknowledged the eviction", what));
       return;
@@ -780,8 +789,8 @@ class chc_test_race_wback_miss extends chc_race_test;
       return;
     end
     if (request.cycle <= wback.cycle)
-      fail($sformatf("%s: request at %0d not after the WbAck at %0d", what, request.cycle,
-                     wback.cycle));
+      fail($sformatf(
+           "%s: request at %0d not after the WbAck at %0d", what, request.cycle, wback.cycle));
     if (number == 0) begin
       release_to_wback = wback.cycle - release_cycle;
       read_to_tag = allocate.cycle - read_cycle;
@@ -832,8 +841,10 @@ class chc_test_race_merge_fill extends chc_race_test;
     foreach (ops[i]) begin
       if (!ops[i].done) fail($sformatf("%s: request %0d never finished", what, i));
       else if (ops[i].t_end <= go_cycle)
-        fail($sformatf("%s: request %0d finished at %0d, before the GO at %0d", what, i,
-                       ops[i].t_end, go_cycle));
+        fail(
+            $sformatf(
+            "%s: request %0d finished at %0d, before the GO at %0d", what, i, ops[i].t_end, go_cycle
+            ));
       else if (writes[i] && ops[i].err) fail($sformatf("%s: write %0d answered SLVERR", what, i));
       else if (!writes[i]) check_read(ops[i], addr, value_of(addr), what);
     end
@@ -883,12 +894,13 @@ class chc_test_race_merge_fill extends chc_race_test;
       home.wait_cycles(2);
     end
     home.wait_cycles(30);
-    foreach (ops[i]) if (ops[i].done) fail($sformatf("%s: request %0d ended before the fill", what, i));
+    foreach (ops[i])
+      if (ops[i].done) fail($sformatf("%s: request %0d ended before the fill", what, i));
     home.hold_grants[inst] = 0;
     home.release_grant(inst, line);
     wait_all(ops, what, ok);
     if (!ok) return;
-    go = monitor.find_rsp(inst, RspGo, request.req.tag, request.cycle);
+    go   = monitor.find_rsp(inst, RspGo, request.req.tag, request.cycle);
     fill = monitor.find_tag(inst, line, request.cycle, int'(StM));
     if (go == null) fail($sformatf("%s: no GO", what));
     else check_list(what, addr, ops, writes, go.cycle);
@@ -911,7 +923,6 @@ class chc_test_race_merge_fill extends chc_race_test;
     chc_race_event allocate;
     chc_race_event request;
     chc_race_event go;
-    int waited = 0;
     string what = "tracker waiting on the table";
     bit ok;
 
@@ -933,10 +944,7 @@ class chc_test_race_merge_fill extends chc_race_test;
     start_write(inst, victim, 1, op);
     ops.push_back(op);
     writes.push_back(1);
-    while (!home.wback_held(inst, evict.req.addr) && waited < 500) begin
-      home.wait_cycles(1);
-      waited++;
-    end
+    wait_wback(evict.req.addr);
     home.wait_cycles(20);
     if (monitor.find_req(inst, evict.req.addr, evict.cycle) != null)
       fail($sformatf("%s: request sent before the WbAck", what));
@@ -949,7 +957,8 @@ class chc_test_race_merge_fill extends chc_race_test;
       return;
     end
     if (request.req.op != ReqRdOwn)
-      fail($sformatf("%s: a write joined before issue, and %s was sent", what, request.req.op.name()));
+      fail($sformatf("%s: a write joined before issue, and %s was sent", what, request.req.op.name()
+           ));
     go = monitor.find_rsp(inst, RspGo, request.req.tag, request.cycle);
     if (go == null) fail($sformatf("%s: no GO", what));
     else check_list(what, victim, ops, writes, go.cycle);
@@ -1014,8 +1023,8 @@ class chc_test_race_merge_fill extends chc_race_test;
       return;
     end
     if (second.req.tag != first.req.tag)
-      fail($sformatf("%s: RdOwn from tracker %0d, the read used %0d", what, second.req.tag,
-                     first.req.tag));
+      fail($sformatf(
+           "%s: RdOwn from tracker %0d, the read used %0d", what, second.req.tag, first.req.tag));
     go_owned = monitor.find_rsp(inst, RspGo, second.req.tag, second.cycle);
     if (go_owned == null || go_owned.rsp.grant != GrantE) begin
       fail($sformatf("%s: no GO-E for the RdOwn", what));
@@ -1094,7 +1103,9 @@ class chc_test_race_credit_drain extends chc_race_test;
       start_read(inst, fresh[i], op);
       reads.push_back(op);
     end
-    while (home.req_credits_held_by(inst) != 0 && waited < 2000) begin
+    while (home.req_credits_held_by(
+        inst
+    ) != 0 && waited < 2000) begin
       home.wait_cycles(1);
       waited++;
     end
@@ -1139,8 +1150,14 @@ class chc_test_race_credit_drain extends chc_race_test;
     foreach (held[i]) begin
       chc_race_event snoop;
       chc_race_event answer;
-      string what = $sformatf("%s of the %s line %h", snoop_of(kinds[i]).name(),
-                              in_table[i] ? "evicted" : "dirty", held[i]);
+      string what = $sformatf(
+          "%s of the %s line %h",
+          snoop_of(
+              kinds[i]
+          ).name(),
+          in_table[i] ? "evicted" : "dirty",
+          held[i]
+      );
       srsp_op_e op_expected;
       wait_answer(inst, line_of(held[i]), dry_cycle, 1, snoop, answer);
       case (kinds[i])
@@ -1152,8 +1169,9 @@ class chc_test_race_credit_drain extends chc_race_test;
       if (kinds[i] != 2 && hosts[i].data !== old_values[i])
         fail($sformatf("%s: host got %h, expected %h", what, hosts[i].data, old_values[i]));
       if (answer != null && answer.cycle > last_answer) last_answer = answer.cycle;
-      if (in_table[i] && answer != null &&
-          monitor.find_req(inst, line_of(held[i]), dry_cycle, 1'b0) == null)
+      if (in_table[i] && answer != null && monitor.find_req(
+              inst, line_of(held[i]), dry_cycle, 1'b0
+          ) == null)
         from_table++;
     end
 
@@ -1171,8 +1189,8 @@ class chc_test_race_credit_drain extends chc_race_test;
     $display("%s: %0d snoops open at most, %0d answered from table entries waiting for a credit",
              name, most_open, from_table);
     if (most_open < 4) fail($sformatf("only %0d snoops were open at once", most_open));
-    if (from_table != 4) fail($sformatf("%0d of 4 evicted lines answered while their DirtyEvict waited",
-                                        from_table));
+    if (from_table != 4)
+      fail($sformatf("%0d of 4 evicted lines answered while their DirtyEvict waited", from_table));
 
     // the evictions and the misses go out once credits return
     home.hold_req_credits(inst, 0);
@@ -1260,7 +1278,8 @@ class chc_test_race_granted_snoop extends chc_race_test;
       count = requests_since(start_cycle);
     end
     $display("%s: %0d requests outstanding", name, count);
-    if (count != Trackers) fail($sformatf("%0d requests outstanding, expected %0d", count, Trackers));
+    if (count != Trackers)
+      fail($sformatf("%0d requests outstanding, expected %0d", count, Trackers));
     for (int i = 0; i < monitor.events[inst].size() && requests.size() < 3; i++) begin
       chc_race_event entry = monitor.events[inst][i];
       if (entry.kind == RaceReq && entry.cycle >= start_cycle) requests.push_back(entry);
@@ -1305,8 +1324,9 @@ class chc_test_race_granted_snoop extends chc_race_test;
       if (fill == null || answer == null || answer.cycle <= fill.cycle)
         fail($sformatf("%s: answered before its fill data", what));
       if (kinds[i] != 2 && hosts[i].data !== old_values[requests[i].req.addr])
-        fail($sformatf("%s: host got %h, expected %h", what, hosts[i].data,
-                       old_values[requests[i].req.addr]));
+        fail($sformatf(
+             "%s: host got %h, expected %h", what, hosts[i].data, old_values[requests[i].req.addr]
+             ));
     end
 
     home.hold_grants[inst] = 0;
@@ -1377,7 +1397,8 @@ class chc_test_race_secondaries extends chc_race_test;
     end
     if (monitor.count_req(inst, line_of(missed)) != 1)
       fail($sformatf("%0d requests for one line", monitor.count_req(inst, line_of(missed))));
-    foreach (primary[i]) if (primary[i].done) fail("a read of the missed line ended before its fill");
+    foreach (primary[i])
+      if (primary[i].done) fail("a read of the missed line ended before its fill");
 
     // hits in the other banks, one a cycle, with the fill released in the middle
     for (int i = 0; i < 60; i++) begin
@@ -1404,7 +1425,7 @@ class chc_test_race_secondaries extends chc_race_test;
     cluster.set_r_ready(inst, 100);
 
     // hits were issued on every cycle around the fill's GO and data
-    go = monitor.find_rsp(inst, RspGo, request.req.tag, request.cycle);
+    go   = monitor.find_rsp(inst, RspGo, request.req.tag, request.cycle);
     data = monitor.find_fdat(inst, request.req.tag, request.cycle);
     if (go == null || data == null) begin
       fail("GO or data of the missed line not seen");
@@ -1413,7 +1434,8 @@ class chc_test_race_secondaries extends chc_race_test;
     ready = go.cycle > data.cycle ? go.cycle : data.cycle;
     first_hit = others[0].t_start;
     last_hit = others[$].t_start;
-    foreach (primary[i]) if (primary[i].t_end <= ready) fail("a read of the missed line ended early");
+    foreach (primary[i])
+      if (primary[i].t_end <= ready) fail("a read of the missed line ended early");
     $display("%s: round %0d, fill ready at %0d, hits issued from %0d to %0d", name, number, ready,
              first_hit, last_hit);
     reached = first_hit + 10 <= ready && ready + 10 <= last_hit;
@@ -1504,7 +1526,7 @@ class chc_test_race_fill_snoop extends chc_race_test;
     check_answer(answer, what, SrspRspI, 1'b0, '0);
 
     foreach (missed[i]) begin
-      gos[i] = monitor.find_rsp(inst, RspGo, requests[i].req.tag, requests[i].cycle);
+      gos[i]   = monitor.find_rsp(inst, RspGo, requests[i].req.tag, requests[i].cycle);
       datas[i] = monitor.find_fdat(inst, requests[i].req.tag, requests[i].cycle);
       fills[i] = monitor.find_tag(inst, line_of(missed[i]), requests[i].cycle, int'(StE));
       if (gos[i] == null || datas[i] == null || fills[i] == null) begin
@@ -1518,17 +1540,18 @@ class chc_test_race_fill_snoop extends chc_race_test;
       return;
     end
     ready = gos[0].cycle > datas[0].cycle ? gos[0].cycle : datas[0].cycle;
-    $display("%s: %s, fill 0 ready at %0d decided at %0d, fill 1 decided at %0d, snoop decided at %0d",
-             name, what, ready, fills[0].cycle, fills[1].cycle, snoop_tag.cycle);
+    $display(
+        "%s: %s, fill 0 ready at %0d decided at %0d, fill 1 decided at %0d, snoop decided at %0d",
+        name, what, ready, fills[0].cycle, fills[1].cycle, snoop_tag.cycle);
     fill_wait.push_back(fills[0].cycle - ready);
     snoop_lead.push_back(fills[0].cycle - snoop_tag.cycle);
     fill_gap.push_back(fills[1].cycle - fills[0].cycle);
     wait_quiet();
   endtask
 
-  longint fill_wait[$];
+  longint fill_wait [$];
   longint snoop_lead[$];
-  longint fill_gap[$];
+  longint fill_gap  [$];
 
   // the bank 0 fill came later than it does alone, right behind the snoop, next to the other fill
   function int displaced();
@@ -1615,7 +1638,8 @@ class chc_test_race_go_err extends chc_race_test;
     end
     foreach (ops[i]) begin
       if (!ops[i].err) fail($sformatf("%s: request %0d not answered SLVERR", what, i));
-      if (ops[i].t_end <= refusal.cycle) fail($sformatf("%s: request %0d ended before GO_ERR", what, i));
+      if (ops[i].t_end <= refusal.cycle)
+        fail($sformatf("%s: request %0d ended before GO_ERR", what, i));
     end
     if (monitor.count_req(inst, line) != 1)
       fail($sformatf("%s: %0d requests for one line", what, monitor.count_req(inst, line)));
@@ -1634,8 +1658,8 @@ class chc_test_race_go_err extends chc_race_test;
     if (op.err) fail($sformatf("%s: later write answered SLVERR", what));
     cluster_read(inst, addr, data);
     if (data !== value_of(addr))
-      fail($sformatf("%s: read after the later write returned %h, expected %h", what, data,
-                     value_of(addr)));
+      fail($sformatf(
+           "%s: read after the later write returned %h, expected %h", what, data, value_of(addr)));
     wait_quiet();
   endtask
 
@@ -1803,9 +1827,12 @@ class chc_test_race_stray_msgs extends chc_race_test;
     if (home.link[inst].rsp_credits != int'(home.cfg.rsp_credits) ||
         home.link[inst].fdat_credits != int'(home.cfg.fdat_credits) ||
         home.link[inst].snp_credits != int'(home.cfg.snp_credits))
-      fail($sformatf("home holds %0d RSP, %0d FDAT and %0d SNP credits after the drops",
-                     home.link[inst].rsp_credits, home.link[inst].fdat_credits,
-                     home.link[inst].snp_credits));
+      fail($sformatf(
+           "home holds %0d RSP, %0d FDAT and %0d SNP credits after the drops",
+           home.link[inst].rsp_credits,
+           home.link[inst].fdat_credits,
+           home.link[inst].snp_credits
+           ));
     write_reg(IrqEnable, 32'h0);
     write_reg(ErrStatus, 32'h0000_1f0f);
     write_reg(IrqStatus, 32'h3);
@@ -1837,7 +1864,8 @@ class chc_test_race_local_snoop extends chc_race_test;
       home.apb_read(inst, FlipStatus, status, slverr);
       polls++;
     end while (status[0] && polls < 4000);
-    if (!(status[1] && !status[2])) fail($sformatf("flip of region %0d ended with status %h", region, status));
+    if (!(status[1] && !status[2]))
+      fail($sformatf("flip of region %0d ended with status %h", region, status));
     else home.instance_owner_changed(inst, region, owner);
   endtask
 
@@ -1856,7 +1884,7 @@ class chc_test_race_local_snoop extends chc_race_test;
     void'(value_of(lines[1]));
 
     for (int i = 0; i < 6; i++) begin
-      addr_t addr = lines[i % 3];
+      addr_t addr = lines[i%3];
       snp_op_e op = snoop_of(i % 3);
       chc_home_snoop record;
       chc_race_event snoop;
@@ -1869,8 +1897,11 @@ class chc_test_race_local_snoop extends chc_race_test;
       if (snoop != null && answer != null) begin
         $display("%s: %s answered in %0d cycles", name, what, answer.cycle - snoop.cycle);
         if (answer.cycle - snoop.cycle > 3)
-          fail($sformatf("%s: answered after %0d cycles, a lookup takes longer than 3",
-                         what, answer.cycle - snoop.cycle));
+          fail($sformatf(
+               "%s: answered after %0d cycles, a lookup takes longer than 3",
+               what,
+               answer.cycle - snoop.cycle
+               ));
         if (monitor.find_tag(inst, line_of(addr), snoop.cycle) != null)
           fail($sformatf("%s: the snoop changed the line's tag", what));
         else answered++;
@@ -1882,8 +1913,8 @@ class chc_test_race_local_snoop extends chc_race_test;
     foreach (lines[i]) begin
       cluster_read(inst, lines[i], data);
       if (data !== value_of(lines[i]))
-        fail($sformatf("read of local line %h returned %h, expected %h", lines[i], data,
-                       value_of(lines[i])));
+        fail($sformatf(
+             "read of local line %h returned %h, expected %h", lines[i], data, value_of(lines[i])));
     end
     flip(region, OwnerHome);
     read_back();
@@ -1973,7 +2004,8 @@ class chc_test_race_write_fill_edge extends chc_race_test;
 
     // a fill that leaves M merged the write, and its read returns the merged line
     fill = monitor.find_tag(inst, line, request.cycle);
-    while (fill != null && fill.tag.state == StP) fill = monitor.find_tag(inst, line, fill.cycle + 1);
+    while (fill != null && fill.tag.state == StP)
+      fill = monitor.find_tag(inst, line, fill.cycle + 1);
     if (fill == null) begin
       fail($sformatf("%s: the fill wrote no tag", what));
       return;
