@@ -77,4 +77,8 @@ class chc_env_cluster extends chc_cluster_api;
     env.agent[inst].w_valid_pct = percent;
   endfunction
 
+  virtual function void set_r_ready(int inst, int unsigned pct);
+    env.agent[inst].r_ready_pct = pct;
+  endfunction
+
 endclass

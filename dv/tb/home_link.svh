@@ -42,6 +42,7 @@ class chc_home_link;
   longint rsp_seq_queued;
   longint rsp_seq_sent;
   longint last_go_seq[line_t];
+  bit stray_rsp;
 
   // snoops in flight, by home snoop tag
   chc_home_snoop snoops[int];
@@ -246,6 +247,7 @@ class chc_home_link;
     vif.edat_credit = 1'b0;
     vif.srsp_credit = 1'b0;
     if (!active || vif.link_active !== 1'b1) return;
+    stray_rsp = 1'b0;
 
     // an RSP goes out ahead of a SNP of the same cycle, which the device applies first
     if (rsp_q.size() != 0 && rsp_q[0].due <= cycle && rsp_credits > 0) begin
@@ -259,6 +261,7 @@ class chc_home_link;
             rsp_q[0].msg.tag
             ));
       rsp_seq_sent = rsp_q[0].seq;
+      stray_rsp = rsp_q[0].stray;
       rsp_credits--;
       sent_rsp++;
       void'(rsp_q.pop_front());
@@ -302,7 +305,7 @@ class chc_home_link;
     end
   endfunction
 
-  function longint queue_rsp(rsp_msg_t msg, line_t line, bit is_go, longint cycle);
+  function longint queue_rsp(rsp_msg_t msg, line_t line, bit is_go, longint cycle, bit stray = 0);
     home_out_rsp_t entry;
     entry.msg = msg;
     entry.due = cycle + cfg.latency_out() + jitter();
@@ -310,6 +313,7 @@ class chc_home_link;
     last_rsp_due = entry.due;
     entry.seq = ++rsp_seq_queued;
     if (is_go) last_go_seq[line] = entry.seq;
+    entry.stray = stray;
     rsp_q.push_back(entry);
     return entry.due;
   endfunction

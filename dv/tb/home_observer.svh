@@ -64,4 +64,7 @@ virtual class chc_cluster_api;
   // share of cycles in which the cluster offers a W beat, in percent
   pure virtual function void set_w_pace(int inst, int unsigned percent);
 
+  // percent of cycles with RREADY high
+  pure virtual function void set_r_ready(int inst, int unsigned pct);
+
 endclass
