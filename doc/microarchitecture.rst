@@ -300,24 +300,22 @@ always accepted and reaches the table one cycle later. To report the address of 
 transfer, the master keeps the window offset of each outstanding read and write in two small
 RAMs indexed by ID, and reads the entry when an error response arrives.
 
-The flip sequencer runs the steps given in the interface specification. It blocks the region at
-the port, waits for the port's drained signal and for the trackers of the region to retire, then
-sends one flush step per set to each bank, with one step in flight per bank. The sequencer
-registers the window base with the region when the flip starts, and every region match (port
-hold, flush step, tracker and table flags) compares address bits [47:21] with that register. In
-S1 the flush step compares each way's tag bits above bit 21 in the same way as the hit compare
-does. A flush step evicts,
-in S2, the first valid way of its set that is not in P and whose line is in the region, through
-the table or by dropping it, and reports in S4 whether it evicted, whether the line was dirty, and
-whether more ways of the set are still in the region. The sequencer repeats the step for a set
-until none remain, counting dirty evictions as written back and clean ones as invalidated. It then
-waits until no table entry of the region is busy, exchanges the region message if the region
+The flip sequencer runs the steps given in the interface specification. It blocks the region at the
+port, waits for the port's drained signal and for the trackers of the region to retire, then sends
+one flush step per set to each bank, with one step in flight per bank. The sequencer registers the
+window base with the region when the flip starts, and every region match (port hold, flush step,
+tracker and table flags) compares address bits [47:21] with that register. In S1 the flush step
+compares each way's tag bits above bit 21 in the same way as the hit compare does. A flush step
+evicts, in S2, the first valid way of its set that is not in P and whose line is in the region,
+through the table or by dropping it, and reports in S4 whether it evicted, whether the line was
+dirty, and whether more ways of the set are still in the region. The sequencer repeats the step for
+a set until none remain, counting dirty evictions as written back and clean ones as invalidated. It
+then waits until no table entry of the region is busy, exchanges the region message if the region
 enters or leaves this instance, and writes the owner. The drain and retire conditions come from
 registered flags in other units, so each is sampled only from the fourth cycle of its step. The
 trackers and the table each OR the compares of their 64 entries into a flop, so those flags lag
-their entries by one cycle. A
-RegionAck that arrives while the sequencer is not waiting for one is flagged here as a protocol
-error, because the link cannot tell whether it was expected.
+their entries by one cycle. A RegionAck that arrives while the sequencer is not waiting for one is
+flagged here as a protocol error, because the link cannot tell whether it was expected.
 
 The register file latches the read data and PSLVERR in the setup phase of each transfer and
 drives them in the access phase from registers. It records error events from the link, the
