@@ -133,7 +133,6 @@ module chc_mshr
   // searches and status
   logic [Banks-1:0][Entries-1:0] search_hit;
   logic [BusyWidth-1:0] busy_count_q, busy_count_d;
-  logic blk_busy_q, blk_busy_d;
 
   // fill buffer
   logic  fbuf_wr_en;
@@ -499,6 +498,8 @@ module chc_mshr
   );
 
   // status, registered because the window compare is wide
+  logic blk_busy_q, blk_busy_d;
+
   always_comb begin
     blk_busy_d = 1'b0;
     for (int unsigned t = 0; t < Entries; t++) begin

@@ -144,7 +144,6 @@ module chc_wbt
   // searches and status
   logic [Banks-1:0][Entries-1:0] search_hit;
   logic [BusyWidth-1:0] busy_count_q, busy_count_d;
-  logic blk_busy_q, blk_busy_d;
   logic err_wback_q;
 
   function automatic logic index_is(logic [TableWidth-1:0] idx, int unsigned entry);
@@ -452,6 +451,8 @@ module chc_wbt
   assign hbm_wr_o = hbm_queue_out;
 
   // status, registered because the window compare is wide
+  logic blk_busy_q, blk_busy_d;
+
   always_comb begin
     blk_busy_d = 1'b0;
     for (int unsigned e = 0; e < Entries; e++) begin
