@@ -1749,6 +1749,98 @@ class chc_test_race_stray_msgs extends chc_race_test;
     else seen++;
   endtask
 
+  // a GO for every tracker while the only busy one waits on the table to issue its request
+  task waiting_go();
+    addr_t lines[$];
+    addr_t victim;
+    chc_race_op miss;
+    chc_race_op again;
+    chc_race_event evict;
+    chc_race_event allocate;
+    int found = 0;
+    bit ok;
+
+    fill_set(inst, 1, 150, lines);
+    wait_quiet();
+    home.hold_wbacks[inst] = 1;
+    start_read(inst, lines[Ways], miss);
+    wait_evict(inst, monitor.now, 200, evict);
+    if (evict == null) begin
+      fail("the miss evicted nothing");
+      return;
+    end
+    wait_done(miss, 2000, "miss", ok);
+    victim = {evict.req.addr, 6'b0};
+    start_read(inst, victim, again);
+    wait_tag(inst, evict.req.addr, evict.cycle, int'(StP), 100, allocate);
+    if (allocate == null) begin
+      fail("the miss on the victim wrote no tag");
+      return;
+    end
+    home.wait_cycles(10);
+    for (int tag = 0; tag < Trackers; tag++) begin
+      rsp_msg_t rsp = '{op: RspGo, grant: GrantE, err: 1'b0, tag: TrackerWidth'(tag)};
+      home.inject_rsp(inst, rsp);
+    end
+    home.wait_cycles(200);
+    for (int i = 0; i < monitor.events[inst].size(); i++) begin
+      chc_race_event entry = monitor.events[inst][i];
+      if (entry.kind == RaceRsp && entry.rsp.op == RspGo && entry.cycle > allocate.cycle) found++;
+    end
+    if (found != Trackers)
+      fail($sformatf("%0d of %0d stray GOs reached the instance", found, Trackers));
+    else seen++;
+    if (monitor.find_req(inst, evict.req.addr, evict.cycle) != null)
+      fail("request sent while its line's writeback was pending");
+    if (again.done) fail("a read waiting to issue its request ended on a stray GO");
+    wait_wback(evict.req.addr);
+    home.release_wback(inst, evict.req.addr);
+    wait_done(again, 2000, "read of the victim", ok);
+    if (ok) check_read(again, victim, value_of(victim), "read after stray GOs");
+    home.hold_wbacks[inst] = 0;
+    home.release_wbacks(inst);
+    wait_quiet();
+  endtask
+
+  // a second GO while the data is held, then a first and a second data beat
+  task doubled();
+    addr_t addr = set_line(2, 151, 0);
+    chc_race_op read;
+    chc_race_event request;
+    chc_race_event go;
+    rsp_msg_t rsp;
+    dat_msg_t fdat;
+    bit ok;
+
+    home.hold_grants[inst] = 1;
+    start_read(inst, addr, read);
+    wait_req(inst, line_of(addr), read.t_start, 200, request);
+    if (request == null) begin
+      fail("no request for the doubled line");
+      return;
+    end
+    home.wait_cycles(10);
+    home.hold_grants[inst] = 0;
+    home.release_go(inst, line_of(addr));
+    home.wait_cycles(20);
+    go  = monitor.find_rsp(inst, RspGo, request.req.tag, request.cycle);
+    rsp = '{op: RspGo, grant: GrantE, err: 1'b0, tag: request.req.tag};
+    home.inject_rsp(inst, rsp);
+    home.wait_cycles(20);
+    if (go == null || monitor.find_rsp(inst, RspGo, request.req.tag, go.cycle + 1) == null)
+      fail("the GO or the second GO never reached the instance");
+    else seen++;
+    if (read.done) fail("read ended without its data");
+    fdat.tag  = request.req.tag;
+    fdat.data = value_of(addr);
+    home.inject_fdat(inst, fdat);
+    home.release_grant(inst, line_of(addr));
+    wait_done(read, 2000, "read with two data beats", ok);
+    if (ok) check_read(read, addr, value_of(addr), "read with two data beats");
+    home.wait_cycles(20);
+    wait_quiet();
+  endtask
+
   task body();
     rsp_msg_t rsp;
     dat_msg_t fdat;
@@ -1821,6 +1913,25 @@ class chc_test_race_stray_msgs extends chc_race_test;
     check_reg(ErrStatus, 32'h0000_0101, "reserved SNP opcode");
     traffic(3);
 
+    // GO for a tracker that has not issued its request
+    write_reg(ErrStatus, 32'h0000_1f0f);
+    waiting_go();
+    check_reg(ErrStatus, 32'h0000_1001, "GO for a tracker waiting to issue");
+
+    // RegionAck with no region message outstanding
+    write_reg(ErrStatus, 32'h0000_1f0f);
+    start_cycle = monitor.now;
+    rsp = '{op: RspRegionAck, grant: GrantS, err: 1'b0, tag: 6'd0};
+    home.inject_rsp(inst, rsp);
+    expect_wire(RaceRsp, int'(RspRegionAck), 0, start_cycle, "RegionAck");
+    check_reg(ErrStatus, 32'h0000_0201, "RegionAck with no region message");
+
+    // second GO and second data beat of one request
+    write_reg(ErrStatus, 32'h0000_1f0f);
+    doubled();
+    check_reg(ErrStatus, 32'h0000_1801, "second GO and second data beat");
+    traffic(4);
+
     // every dropped message gave its credit back
     wait_quiet();
     home.wait_cycles(20);
@@ -1837,7 +1948,7 @@ class chc_test_race_stray_msgs extends chc_race_test;
     write_reg(ErrStatus, 32'h0000_1f0f);
     write_reg(IrqStatus, 32'h3);
     read_back();
-    if (seen != 5) fail($sformatf("only %0d of 5 stray messages reached the instance", seen));
+    if (seen != 8) fail($sformatf("only %0d of 8 stray message kinds reached the instance", seen));
     home.print_stats();
   endtask
 
