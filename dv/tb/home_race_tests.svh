@@ -611,7 +611,8 @@ class chc_test_race_pending_wb extends chc_race_test;
     super.new(home, "race_pending_wb");
   endfunction
 
-  task trial(int number, bit miss_first, int kind);
+  // a clean victim takes a CleanEvict, a dirty one a DirtyEvict
+  task trial(int number, bit miss_first, int kind, bit clean);
     addr_t lines[$];
     addr_t victim;
     chc_race_op miss;
@@ -623,22 +624,39 @@ class chc_test_race_pending_wb extends chc_race_test;
     chc_race_event answer;
     chc_race_event wback;
     chc_race_event request;
-    longint unsigned stale = home.stat("stale_dirty");
+    chc_home_snoop again_snoop;
+    longint unsigned stale = home.stat(clean ? "stale_clean" : "stale_dirty");
     longint start_cycle;
     data_t old_value;
     string what = $sformatf(
-        "trial %0d (%s, %s first)", number, snoop_of(kind).name(), miss_first ? "miss" : "snoop"
+        "trial %0d (%s, %s first, %s)",
+        number,
+        snoop_of(
+            kind
+        ).name(),
+        miss_first ? "miss" : "snoop",
+        clean ? "clean" : "dirty"
     );
+    int waited = 0;
     bit ok;
 
-    fill_set(inst, number % Banks, 40 + number, lines);
+    if (clean) begin
+      for (int tag = 0; tag <= Ways; tag++)
+      lines.push_back(set_line(number % Banks, 40 + number, tag));
+      for (int tag = 0; tag < Ways; tag++) begin
+        data_t data;
+        cluster_read(inst, lines[tag], data);
+      end
+    end else begin
+      fill_set(inst, number % Banks, 40 + number, lines);
+    end
     wait_quiet();
     home.hold_wbacks[inst] = 1;
     start_cycle = monitor.now;
     start_read(inst, lines[Ways], miss);
     wait_evict(inst, start_cycle, 200, evict);
-    if (evict == null || evict.req.op != ReqDirtyEvict) begin
-      fail($sformatf("%s: the miss sent no DirtyEvict", what));
+    if (evict == null || evict.req.op != (clean ? ReqCleanEvict : ReqDirtyEvict)) begin
+      fail($sformatf("%s: the miss sent no %s", what, clean ? "CleanEvict" : "DirtyEvict"));
       return;
     end
     victim = {evict.req.addr, 6'b0};
@@ -660,7 +678,32 @@ class chc_test_race_pending_wb extends chc_race_test;
       fail($sformatf("%s: no snoop reached the instance while its writeback was pending", what));
       return;
     end
-    check_answer(answer, what, kind == 1 ? SrspRspV : SrspRspI, 1'b1, old_value);
+    if (clean) check_answer(answer, what, SrspRspI, 1'b0, '0);
+    else check_answer(answer, what, kind == 1 ? SrspRspV : SrspRspI, 1'b1, old_value);
+
+    // a probe of the same entry finds it snooped, clean, or still dirty after a probe
+    again_snoop = home.inject_snoop(inst, SnpProbe, evict.req.addr);
+    while (!again_snoop.answered && waited < 200) begin
+      home.wait_cycles(1);
+      waited++;
+    end
+    if (!again_snoop.answered) fail($sformatf("%s: second snoop never answered", what));
+    else if (clean || kind != 1) begin
+      if (again_snoop.answer != SrspRspI || again_snoop.has_data)
+        fail($sformatf(
+             "%s: second snoop answered %s%s, expected RspI",
+             what,
+             again_snoop.answer.name(),
+             again_snoop.has_data ? " with data" : ""
+             ));
+    end else if (again_snoop.answer != SrspRspV || !again_snoop.has_data ||
+                 again_snoop.data !== old_value) begin
+      fail($sformatf(
+           "%s: second snoop answered %s, expected RspV with the line",
+           what,
+           again_snoop.answer.name()
+           ));
+    end
     if (miss_first && allocate != null && allocate.cycle >= snoop.cycle)
       fail($sformatf("%s: the miss reached its tag after the snoop arrived", what));
     wait_done(host, 2000, kind_name(kind), ok);
@@ -691,11 +734,16 @@ class chc_test_race_pending_wb extends chc_race_test;
              "%s: request at %0d not after the WbAck at %0d", what, request.cycle, wback.cycle));
       if (snoop.cycle > evict.cycle && snoop.cycle < wback.cycle) reached++;
     end
-    if (kind != 1 && home.stat("stale_dirty") != stale + 1)
-      fail($sformatf("%s: %0d stale DirtyEvicts, expected 1", what, home.stat("stale_dirty") - stale
+    if ((clean || kind != 1) && home.stat(clean ? "stale_clean" : "stale_dirty") != stale + 1)
+      fail($sformatf(
+           "%s: %0d stale evictions, expected 1",
+           what,
+           home.stat(
+               clean ? "stale_clean" : "stale_dirty"
+           ) - stale
            ));
     $display(
-        "%s: %s, DirtyEvict at %0d, snoop at %0d answered %s at %0d, WbAck at %0d, request at %0d",
+        "%s: %s, eviction at %0d, snoop at %0d answered %s at %0d, WbAck at %0d, request at %0d",
         name, what, evict.cycle, snoop.cycle, answer == null ? "never" : answer.srsp.op.name(),
         answer == null ? 0 : answer.cycle, wback == null ? 0 : wback.cycle,
         request == null ? 0 : request.cycle);
@@ -710,11 +758,12 @@ class chc_test_race_pending_wb extends chc_race_test;
     start();
     // evictions reach the home late, so a snoop can still be sent after one is posted
     home.cfg.latency_to_home = 24;
-    for (int number = 0; number < 6; number++) trial(number, number % 2, number / 2);
+    for (int number = 0; number < 12; number++)
+      trial(number, number % 2, (number / 2) % 3, number >= 6);
     home.cfg.latency_to_home = -1;
     read_back();
-    $display("%s: %0d of 6 snoops arrived between the DirtyEvict and its WbAck", name, reached);
-    if (reached != 6) fail($sformatf("only %0d of 6 snoops met a pending writeback", reached));
+    $display("%s: %0d of 12 snoops arrived between the eviction and its WbAck", name, reached);
+    if (reached != 12) fail($sformatf("only %0d of 12 snoops met a pending writeback", reached));
     home.print_stats();
   endtask
 
