@@ -1302,6 +1302,9 @@ class chc_test_race_granted_snoop extends chc_race_test;
     chc_race_op hosts[$];
     chc_race_event requests[$];
     chc_race_op op;
+    chc_home_snoop ungranted;
+    chc_home_snoop probes[$];
+    chc_race_event second;
     longint start_cycle;
     int kinds[3] = '{0, 2, 1};
     int count = 0;
@@ -1329,18 +1332,27 @@ class chc_test_race_granted_snoop extends chc_race_test;
     $display("%s: %0d requests outstanding", name, count);
     if (count != Trackers)
       fail($sformatf("%0d requests outstanding, expected %0d", count, Trackers));
-    for (int i = 0; i < monitor.events[inst].size() && requests.size() < 3; i++) begin
+    for (int i = 0; i < monitor.events[inst].size() && requests.size() < 4; i++) begin
       chc_race_event entry = monitor.events[inst][i];
       if (entry.kind == RaceReq && entry.cycle >= start_cycle) requests.push_back(entry);
     end
 
-    // GO without data, then a snoop of each line
+    // before its GO a tracker's line is invalid to a snoop
+    ungranted = home.inject_snoop(inst, SnpInv, requests[3].req.addr);
+    requests.pop_back();
+    home.wait_cycles(40);
+    if (!ungranted.answered || ungranted.answer != SrspRspI || ungranted.has_data)
+      fail("snoop of a line whose tracker has no GO not answered RspI at once");
+
+    // GO without data, then a snoop of each line and a probe behind it
     foreach (requests[i]) home.release_go(inst, requests[i].req.addr);
     home.wait_cycles(20);
     foreach (requests[i]) begin
       start_host(kinds[i], {requests[i].req.addr, 6'b0}, op);
       hosts.push_back(op);
     end
+    home.wait_cycles(10);
+    foreach (requests[i]) probes.push_back(home.inject_snoop(inst, SnpProbe, requests[i].req.addr));
     home.wait_cycles(100);
     foreach (requests[i]) begin
       chc_race_event go = monitor.find_rsp(inst, RspGo, requests[i].req.tag, requests[i].cycle);
@@ -1376,6 +1388,16 @@ class chc_test_race_granted_snoop extends chc_race_test;
         fail($sformatf(
              "%s: host got %h, expected %h", what, hosts[i].data, old_values[requests[i].req.addr]
              ));
+
+      // the probe behind it is answered later, from the state that the first snoop left
+      for (int waited = 0; waited < 200 && !probes[i].answered; waited++) home.wait_cycles(1);
+      second = monitor.find_srsp(inst, probes[i].tag, start_cycle);
+      if (!probes[i].answered || second == null)
+        fail($sformatf("%s: probe behind it unanswered", what));
+      else if (answer != null && second.cycle <= answer.cycle)
+        fail($sformatf("%s: probe behind it answered first", what));
+      else if (probes[i].has_data || probes[i].answer != (kinds[i] == 2 ? SrspRspI : SrspRspV))
+        fail($sformatf("%s: probe behind it answered %s", what, probes[i].answer.name()));
     end
 
     home.hold_grants[inst] = 0;
