@@ -12,6 +12,7 @@ class chc_race_event;
   race_event_e kind;
   longint cycle;
   req_msg_t req;
+  dat_msg_t edat;
   srsp_msg_t srsp;
   rsp_msg_t rsp;
   dat_msg_t fdat;
@@ -90,6 +91,7 @@ class chc_race_monitor;
       entry = new();
       entry.kind = RaceReq;
       entry.req = vif.req_msg;
+      if (vif.edat_valid === 1'b1) entry.edat = vif.edat_msg;
       record(dev, entry);
     end
     if (vif.srsp_valid === 1'b1) begin
@@ -2227,6 +2229,137 @@ class chc_test_race_write_fill_edge extends chc_race_test;
 
 endclass
 
+// a write turns a clean line dirty in the cycles before a miss evicts it. The other fifteen ways
+// wait for fills, so the written line stays the only victim although the write makes it the
+// most recently used.
+class chc_test_race_write_evict extends chc_race_test;
+
+  longint miss_to_evict;
+  longint write_to_tag;
+  int close[3];
+
+  function new(chc_home home);
+    super.new(home, "race_write_evict");
+  endfunction
+
+  // the line of tag 0 clean, the other ways reserved for held fills
+  task prepare(int bank, int set, ref addr_t lines[$], ref chc_race_op pending[$]);
+    data_t data;
+    chc_race_op op;
+    chc_race_event reserved;
+    lines.delete();
+    pending.delete();
+    for (int tag = 0; tag <= Ways; tag++) lines.push_back(set_line(bank, set, tag));
+    cluster_read(inst, lines[0], data);
+    void'(value_of(lines[0]));
+    wait_quiet();
+    home.hold_grants[inst] = 1;
+    for (int tag = 1; tag < Ways; tag++) begin
+      start_read(inst, lines[tag], op);
+      pending.push_back(op);
+    end
+    wait_tag(inst, line_of(lines[Ways-1]), pending[0].t_start, int'(StP), 200, reserved);
+    home.wait_cycles(10);
+  endtask
+
+  task finish_trial(addr_t lines[$], chc_race_op pending[$]);
+    bit ok;
+    home.hold_grants[inst] = 0;
+    home.release_grants(inst);
+    foreach (pending[i]) begin
+      wait_done(pending[i], 2000, "access behind the held fills", ok);
+      if (pending[i].err) fail("access behind the held fills answered SLVERR");
+    end
+    wait_quiet();
+    read_back('{lines[0]});
+  endtask
+
+  // the write is started offset cycles after the miss (before it when negative)
+  task trial(int number, int offset, bit measure);
+    addr_t lines[$];
+    chc_race_op pending[$];
+    chc_race_op miss;
+    chc_race_op write;
+    chc_race_event evict;
+    chc_race_event upgrade;
+    chc_race_event message;
+    longint miss_cycle;
+    longint write_cycle;
+    string what = $sformatf("trial %0d (offset %0d)", number, offset);
+    bit ok;
+
+    prepare(number % Banks, 20 + number, lines, pending);
+    fork
+      begin
+        if (offset < 0) home.wait_cycles(-offset);
+        miss_cycle = monitor.now;
+        start_read(inst, lines[Ways], miss);
+      end
+      begin
+        if (offset > 0) home.wait_cycles(offset);
+        write_cycle = monitor.now;
+        start_write(inst, lines[0], 1, write);
+      end
+    join
+    // a write that comes after the eviction finds every way reserved and waits for the fills
+    pending.push_back(miss);
+    pending.push_back(write);
+    home.wait_cycles(40);
+
+    evict   = monitor.find_tag(inst, line_of(lines[Ways]), miss_cycle);
+    upgrade = monitor.find_tag(inst, line_of(lines[0]), write_cycle, int'(StM));
+    message = monitor.find_req(inst, line_of(lines[0]), miss_cycle, 1'b0);
+    if (evict == null || !evict.old_valid || evict.old_line != line_of(lines[0])) begin
+      fail($sformatf("%s: the miss did not take the only clean way", what));
+      finish_trial(lines, pending);
+      return;
+    end
+    if (measure) begin
+      miss_to_evict = evict.cycle - miss_cycle;
+      if (upgrade != null) write_to_tag = upgrade.cycle - write_cycle;
+    end
+    if (message == null) begin
+      fail($sformatf("%s: the line left the set without an eviction", what));
+    end else if (upgrade != null && upgrade.cycle < evict.cycle) begin
+      // written before it left, so the eviction carries the write
+      if (message.req.op != ReqDirtyEvict)
+        fail($sformatf(
+             "%s: line made dirty at %0d left at %0d by %s",
+             what,
+             upgrade.cycle,
+             evict.cycle,
+             message.req.op.name()
+             ));
+      else if (message.edat.data !== value_of(lines[0]))
+        fail($sformatf(
+             "%s: DirtyEvict data %h, expected %h", what, message.edat.data, value_of(lines[0])));
+      else if (evict.cycle - upgrade.cycle <= 3) close[evict.cycle-upgrade.cycle-1]++;
+      $display("%s: %s, written at %0d, evicted at %0d by %s", name, what, upgrade.cycle,
+               evict.cycle, message.req.op.name());
+    end else begin
+      // written after it left, so the clean line went and the write missed
+      if (message.req.op != ReqCleanEvict)
+        fail($sformatf("%s: clean line left by %s", what, message.req.op.name()));
+      $display("%s: %s, evicted at %0d by %s, written after", name, what, evict.cycle,
+               message.req.op.name());
+    end
+    finish_trial(lines, pending);
+  endtask
+
+  task body();
+    start();
+    trial(0, -40, 1);
+    for (int target = -2; target <= 5; target++)
+      trial(target + 3, int'(miss_to_evict) - int'(write_to_tag) - target, 0);
+    $display("%s: lines written 1, 2 and 3 cycles before their eviction: %0d %0d %0d", name,
+             close[0], close[1], close[2]);
+    // the same-set hold keeps the miss at least two cycles behind the write
+    if (close[1] == 0) fail("no line was written two cycles before its eviction");
+    home.print_stats();
+  endtask
+
+endclass
+
 task chc_home::run_race_test(string name, output bit handled);
   chc_home_test test;
   handled = 1;
@@ -2277,6 +2410,10 @@ task chc_home::run_race_test(string name, output bit handled);
     end
     "race_write_fill_edge": begin
       chc_test_race_write_fill_edge t = new(this);
+      test = t;
+    end
+    "race_write_evict": begin
+      chc_test_race_write_evict t = new(this);
       test = t;
     end
     default: handled = 0;
