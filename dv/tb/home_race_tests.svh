@@ -582,6 +582,65 @@ class chc_test_race_snoop_evict extends chc_race_test;
     wait_quiet();
   endtask
 
+  // four banks evict in consecutive cycles, so victim data reaches the table up to four cycles
+  // late, and each victim is snooped as it leaves its way
+  task burst(int number, int target);
+    addr_t lines[Banks][$];
+    chc_race_op misses[Banks];
+    chc_race_op hosts[Banks];
+    int offset = int'(miss_to_evict) - int'(host_to_snoop) + target;
+    longint start_cycle;
+    data_t old_values[Banks];
+    bit ok;
+
+    for (int bank = 0; bank < Banks; bank++) begin
+      fill_set(inst, bank, 60 + number, lines[bank]);
+      old_values[bank] = value_of(lines[bank][victim]);
+    end
+    wait_quiet();
+    start_cycle = monitor.now;
+    fork
+      begin
+        if (offset < 0) home.wait_cycles(-offset);
+        for (int bank = 0; bank < Banks; bank++) start_read(inst, lines[bank][Ways], misses[bank]);
+      end
+      begin
+        if (offset > 0) home.wait_cycles(offset);
+        for (int bank = 0; bank < Banks; bank++)
+        start_host(bank % 3, lines[bank][victim], hosts[bank]);
+      end
+    join
+    for (int bank = 0; bank < Banks; bank++) begin
+      chc_race_event evict;
+      chc_race_event snoop;
+      chc_race_event answer;
+      string what = $sformatf("burst %0d bank %0d (%s)", number, bank, snoop_of(bank % 3).name());
+      wait_done(misses[bank], 3000, "miss", ok);
+      wait_done(hosts[bank], 3000, kind_name(bank % 3), ok);
+      if (!ok) return;
+      evict = monitor.find_tag(inst, line_of(lines[bank][Ways]), start_cycle);
+      wait_answer(inst, line_of(lines[bank][victim]), start_cycle, 10, snoop, answer);
+      if (evict == null || snoop == null || answer == null) begin
+        fail($sformatf("%s: eviction, snoop or answer not seen", what));
+        continue;
+      end
+      if (answer.srsp.op == SrspRspS) check_answer(answer, what, SrspRspS, 1'b1, old_values[bank]);
+      else if (bank % 3 == 1) check_answer(answer, what, SrspRspV, 1'b1, old_values[bank]);
+      else check_answer(answer, what, SrspRspI, 1'b1, old_values[bank]);
+      $display("%s: %s, snoop %0d cycles after the eviction, answered %s in %0d cycles", name,
+               what, snoop.cycle - evict.cycle, answer.srsp.op.name(), answer.cycle - snoop.cycle);
+      if (snoop.cycle - evict.cycle >= -3 && snoop.cycle <= evict.cycle && evict.old_valid &&
+          evict.old_line == line_of(
+              lines[bank][victim]
+          ))
+        burst_hits++;
+      victims.push_back(lines[bank][victim]);
+    end
+    wait_quiet();
+  endtask
+
+  int burst_hits;
+
   task body();
     bit ok;
     start();
@@ -590,6 +649,10 @@ class chc_test_race_snoop_evict extends chc_race_test;
     for (int kind = 0; kind < 3; kind++) begin
       for (int target = -5; target <= 2; target++) trial(kind * 8 + target + 5, kind, target);
     end
+    for (int target = -4; target <= 0; target++) burst(target + 4, target);
+    $display("%s: %0d snoops of a four-bank burst arrived up to three cycles before their eviction",
+             name, burst_hits);
+    if (burst_hits == 0) fail("no snoop of a four-bank burst arrived near its eviction");
     read_back(victims);
     for (int kind = 0; kind < 3; kind++) begin
       $display("%s: %0d snoops of %s arrived in the cycle of the eviction", name, hits[kind],
