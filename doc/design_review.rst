@@ -29,8 +29,9 @@ Findings
      - Each entry has a data-in flag. A snoop on a dirty entry without data is rejected and
        retried from its queue entry, and snoop reads take priority on the table read port.
      - Bank unit run ``bank.snoop_rules`` checks every rule row, a dirty entry without its data
-       included. Top-level run ``top.race_snoop_evict`` (SnpInv, SnpData and SnpProbe swept
-       across the eviction's S2, each also arriving in that cycle).
+       included. Top-level runs ``top.race_snoop_evict`` (SnpInv, SnpData and SnpProbe swept
+       across the eviction's S2, each also arriving in that cycle) and ``top.race_snoop_burst``
+       (four banks evicting in consecutive cycles, each victim snooped as it leaves).
    * - DR-2
      - A secondary write to a P way is in S4 at t+2 while the fill of that line reads the row at
        the same edge. The RAM returns the old row and the write is lost under M. A read two cycles

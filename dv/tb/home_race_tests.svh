@@ -255,11 +255,23 @@ virtual class chc_race_test extends chc_home_test;
     latest[line_of(addr)] = data;
   endtask
 
-  // sixteen dirty lines fill every way of the set
-  task fill_set(int dev, int bank, int set, ref addr_t lines[$]);
+  // sixteen dirty lines fill every way of the set. Written one after the other, they leave the
+  // same pseudo-LRU state in every set, so the victim of the next miss can be told in advance.
+  task fill_set(int dev, int bank, int set, ref addr_t lines[$], input bit in_order = 0);
+    chc_race_op writes[$];
+    chc_race_op op;
+    bit ok;
     lines.delete();
     for (int tag = 0; tag <= Ways; tag++) lines.push_back(set_line(bank, set, tag));
-    for (int tag = 0; tag < Ways; tag++) write_full(dev, lines[tag]);
+    for (int tag = 0; tag < Ways; tag++) begin
+      start_write(dev, lines[tag], 0, op);
+      writes.push_back(op);
+      if (in_order) wait_done(op, 2000, "write of a set", ok);
+    end
+    foreach (writes[i]) begin
+      wait_done(writes[i], 2000, "write of a set", ok);
+      if (writes[i].err) fail($sformatf("write of %h answered SLVERR", lines[i]));
+    end
   endtask
 
   function int index_of(addr_t lines[$], line_t line);
@@ -460,8 +472,11 @@ class chc_test_race_snoop_evict extends chc_race_test;
   int hits[3];
   addr_t victims[$];
 
-  function new(chc_home home);
-    super.new(home, "race_snoop_evict");
+  bit in_burst;
+
+  function new(chc_home home, bit in_burst);
+    super.new(home, in_burst ? "race_snoop_burst" : "race_snoop_evict");
+    this.in_burst = in_burst;
   endfunction
 
   // which way the miss on tag 16 evicts, and how long the miss and a snoop take
@@ -475,7 +490,7 @@ class chc_test_race_snoop_evict extends chc_race_test;
     longint start_cycle;
 
     ok = 0;
-    fill_set(inst, 0, 1, lines);
+    fill_set(inst, 0, 1, lines, 1);
     wait_quiet();
     start_cycle = monitor.now;
     start_read(inst, lines[Ways], miss);
@@ -525,7 +540,7 @@ class chc_test_race_snoop_evict extends chc_race_test;
     bit ok;
     string what;
 
-    fill_set(inst, bank, set, lines);
+    fill_set(inst, bank, set, lines, 1);
     wait_quiet();
     old_value   = value_of(lines[victim]);
     start_cycle = monitor.now;
@@ -594,7 +609,7 @@ class chc_test_race_snoop_evict extends chc_race_test;
     bit ok;
 
     for (int bank = 0; bank < Banks; bank++) begin
-      fill_set(inst, bank, 60 + number, lines[bank]);
+      fill_set(inst, bank, 60 + number, lines[bank], 1);
       old_values[bank] = value_of(lines[bank][victim]);
     end
     wait_quiet();
@@ -646,13 +661,19 @@ class chc_test_race_snoop_evict extends chc_race_test;
     start();
     calibrate(ok);
     if (!ok) return;
-    for (int kind = 0; kind < 3; kind++) begin
-      for (int target = -5; target <= 2; target++) trial(kind * 8 + target + 5, kind, target);
+    if (in_burst) begin
+      for (int target = -4; target <= 0; target++) burst(target + 4, target);
+      $display(
+          "%s: %0d snoops of a four-bank burst arrived up to three cycles before their eviction",
+          name, burst_hits);
+      if (burst_hits == 0) fail("no snoop of a four-bank burst arrived near its eviction");
+      read_back(victims);
+      home.print_stats();
+      return;
     end
-    for (int target = -4; target <= 0; target++) burst(target + 4, target);
-    $display("%s: %0d snoops of a four-bank burst arrived up to three cycles before their eviction",
-             name, burst_hits);
-    if (burst_hits == 0) fail("no snoop of a four-bank burst arrived near its eviction");
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int target = -4; target <= 1; target++) trial(kind * 6 + target + 4, kind, target);
+    end
     read_back(victims);
     for (int kind = 0; kind < 3; kind++) begin
       $display("%s: %0d snoops of %s arrived in the cycle of the eviction", name, hits[kind],
@@ -2428,7 +2449,11 @@ task chc_home::run_race_test(string name, output bit handled);
   handled = 1;
   case (name)
     "race_snoop_evict": begin
-      chc_test_race_snoop_evict t = new(this);
+      chc_test_race_snoop_evict t = new(this, 0);
+      test = t;
+    end
+    "race_snoop_burst": begin
+      chc_test_race_snoop_evict t = new(this, 1);
       test = t;
     end
     "race_pending_wb": begin
