@@ -12,6 +12,7 @@ class chc_race_event;
   race_event_e kind;
   longint cycle;
   req_msg_t req;
+  dat_msg_t edat;
   srsp_msg_t srsp;
   rsp_msg_t rsp;
   dat_msg_t fdat;
@@ -90,6 +91,7 @@ class chc_race_monitor;
       entry = new();
       entry.kind = RaceReq;
       entry.req = vif.req_msg;
+      if (vif.edat_valid === 1'b1) entry.edat = vif.edat_msg;
       record(dev, entry);
     end
     if (vif.srsp_valid === 1'b1) begin
@@ -253,11 +255,23 @@ virtual class chc_race_test extends chc_home_test;
     latest[line_of(addr)] = data;
   endtask
 
-  // sixteen dirty lines fill every way of the set
-  task fill_set(int dev, int bank, int set, ref addr_t lines[$]);
+  // sixteen dirty lines fill every way of the set. Written one after the other, they leave the
+  // same pseudo-LRU state in every set, so the victim of the next miss can be told in advance.
+  task fill_set(int dev, int bank, int set, ref addr_t lines[$], input bit in_order = 0);
+    chc_race_op writes[$];
+    chc_race_op op;
+    bit ok;
     lines.delete();
     for (int tag = 0; tag <= Ways; tag++) lines.push_back(set_line(bank, set, tag));
-    for (int tag = 0; tag < Ways; tag++) write_full(dev, lines[tag]);
+    for (int tag = 0; tag < Ways; tag++) begin
+      start_write(dev, lines[tag], 0, op);
+      writes.push_back(op);
+      if (in_order) wait_done(op, 2000, "write of a set", ok);
+    end
+    foreach (writes[i]) begin
+      wait_done(writes[i], 2000, "write of a set", ok);
+      if (writes[i].err) fail($sformatf("write of %h answered SLVERR", lines[i]));
+    end
   endtask
 
   function int index_of(addr_t lines[$], line_t line);
@@ -458,8 +472,11 @@ class chc_test_race_snoop_evict extends chc_race_test;
   int hits[3];
   addr_t victims[$];
 
-  function new(chc_home home);
-    super.new(home, "race_snoop_evict");
+  bit in_burst;
+
+  function new(chc_home home, bit in_burst);
+    super.new(home, in_burst ? "race_snoop_burst" : "race_snoop_evict");
+    this.in_burst = in_burst;
   endfunction
 
   // which way the miss on tag 16 evicts, and how long the miss and a snoop take
@@ -473,7 +490,7 @@ class chc_test_race_snoop_evict extends chc_race_test;
     longint start_cycle;
 
     ok = 0;
-    fill_set(inst, 0, 1, lines);
+    fill_set(inst, 0, 1, lines, 1);
     wait_quiet();
     start_cycle = monitor.now;
     start_read(inst, lines[Ways], miss);
@@ -523,7 +540,7 @@ class chc_test_race_snoop_evict extends chc_race_test;
     bit ok;
     string what;
 
-    fill_set(inst, bank, set, lines);
+    fill_set(inst, bank, set, lines, 1);
     wait_quiet();
     old_value   = value_of(lines[victim]);
     start_cycle = monitor.now;
@@ -580,13 +597,82 @@ class chc_test_race_snoop_evict extends chc_race_test;
     wait_quiet();
   endtask
 
+  // four banks evict in consecutive cycles, so victim data reaches the table up to four cycles
+  // late, and each victim is snooped as it leaves its way
+  task burst(int number, int target);
+    addr_t lines[Banks][$];
+    chc_race_op misses[Banks];
+    chc_race_op hosts[Banks];
+    int offset = int'(miss_to_evict) - int'(host_to_snoop) + target;
+    longint start_cycle;
+    data_t old_values[Banks];
+    bit ok;
+
+    for (int bank = 0; bank < Banks; bank++) begin
+      fill_set(inst, bank, 60 + number, lines[bank], 1);
+      old_values[bank] = value_of(lines[bank][victim]);
+    end
+    wait_quiet();
+    start_cycle = monitor.now;
+    fork
+      begin
+        if (offset < 0) home.wait_cycles(-offset);
+        for (int bank = 0; bank < Banks; bank++) start_read(inst, lines[bank][Ways], misses[bank]);
+      end
+      begin
+        if (offset > 0) home.wait_cycles(offset);
+        for (int bank = 0; bank < Banks; bank++)
+        start_host(bank % 3, lines[bank][victim], hosts[bank]);
+      end
+    join
+    for (int bank = 0; bank < Banks; bank++) begin
+      chc_race_event evict;
+      chc_race_event snoop;
+      chc_race_event answer;
+      string what = $sformatf("burst %0d bank %0d (%s)", number, bank, snoop_of(bank % 3).name());
+      wait_done(misses[bank], 3000, "miss", ok);
+      wait_done(hosts[bank], 3000, kind_name(bank % 3), ok);
+      if (!ok) return;
+      evict = monitor.find_tag(inst, line_of(lines[bank][Ways]), start_cycle);
+      wait_answer(inst, line_of(lines[bank][victim]), start_cycle, 10, snoop, answer);
+      if (evict == null || snoop == null || answer == null) begin
+        fail($sformatf("%s: eviction, snoop or answer not seen", what));
+        continue;
+      end
+      if (answer.srsp.op == SrspRspS) check_answer(answer, what, SrspRspS, 1'b1, old_values[bank]);
+      else if (bank % 3 == 1) check_answer(answer, what, SrspRspV, 1'b1, old_values[bank]);
+      else check_answer(answer, what, SrspRspI, 1'b1, old_values[bank]);
+      $display("%s: %s, snoop %0d cycles after the eviction, answered %s in %0d cycles", name,
+               what, snoop.cycle - evict.cycle, answer.srsp.op.name(), answer.cycle - snoop.cycle);
+      if (snoop.cycle - evict.cycle >= -3 && snoop.cycle <= evict.cycle && evict.old_valid &&
+          evict.old_line == line_of(
+              lines[bank][victim]
+          ))
+        burst_hits++;
+      victims.push_back(lines[bank][victim]);
+    end
+    wait_quiet();
+  endtask
+
+  int burst_hits;
+
   task body();
     bit ok;
     start();
     calibrate(ok);
     if (!ok) return;
+    if (in_burst) begin
+      for (int target = -4; target <= 0; target++) burst(target + 4, target);
+      $display(
+          "%s: %0d snoops of a four-bank burst arrived up to three cycles before their eviction",
+          name, burst_hits);
+      if (burst_hits == 0) fail("no snoop of a four-bank burst arrived near its eviction");
+      read_back(victims);
+      home.print_stats();
+      return;
+    end
     for (int kind = 0; kind < 3; kind++) begin
-      for (int target = -5; target <= 2; target++) trial(kind * 8 + target + 5, kind, target);
+      for (int target = -4; target <= 1; target++) trial(kind * 6 + target + 4, kind, target);
     end
     read_back(victims);
     for (int kind = 0; kind < 3; kind++) begin
@@ -611,7 +697,8 @@ class chc_test_race_pending_wb extends chc_race_test;
     super.new(home, "race_pending_wb");
   endfunction
 
-  task trial(int number, bit miss_first, int kind);
+  // a clean victim takes a CleanEvict, a dirty one a DirtyEvict
+  task trial(int number, bit miss_first, int kind, bit clean);
     addr_t lines[$];
     addr_t victim;
     chc_race_op miss;
@@ -623,22 +710,39 @@ class chc_test_race_pending_wb extends chc_race_test;
     chc_race_event answer;
     chc_race_event wback;
     chc_race_event request;
-    longint unsigned stale = home.stat("stale_dirty");
+    chc_home_snoop again_snoop;
+    longint unsigned stale = home.stat(clean ? "stale_clean" : "stale_dirty");
     longint start_cycle;
     data_t old_value;
     string what = $sformatf(
-        "trial %0d (%s, %s first)", number, snoop_of(kind).name(), miss_first ? "miss" : "snoop"
+        "trial %0d (%s, %s first, %s)",
+        number,
+        snoop_of(
+            kind
+        ).name(),
+        miss_first ? "miss" : "snoop",
+        clean ? "clean" : "dirty"
     );
+    int waited = 0;
     bit ok;
 
-    fill_set(inst, number % Banks, 40 + number, lines);
+    if (clean) begin
+      for (int tag = 0; tag <= Ways; tag++)
+      lines.push_back(set_line(number % Banks, 40 + number, tag));
+      for (int tag = 0; tag < Ways; tag++) begin
+        data_t data;
+        cluster_read(inst, lines[tag], data);
+      end
+    end else begin
+      fill_set(inst, number % Banks, 40 + number, lines);
+    end
     wait_quiet();
     home.hold_wbacks[inst] = 1;
     start_cycle = monitor.now;
     start_read(inst, lines[Ways], miss);
     wait_evict(inst, start_cycle, 200, evict);
-    if (evict == null || evict.req.op != ReqDirtyEvict) begin
-      fail($sformatf("%s: the miss sent no DirtyEvict", what));
+    if (evict == null || evict.req.op != (clean ? ReqCleanEvict : ReqDirtyEvict)) begin
+      fail($sformatf("%s: the miss sent no %s", what, clean ? "CleanEvict" : "DirtyEvict"));
       return;
     end
     victim = {evict.req.addr, 6'b0};
@@ -660,7 +764,32 @@ class chc_test_race_pending_wb extends chc_race_test;
       fail($sformatf("%s: no snoop reached the instance while its writeback was pending", what));
       return;
     end
-    check_answer(answer, what, kind == 1 ? SrspRspV : SrspRspI, 1'b1, old_value);
+    if (clean) check_answer(answer, what, SrspRspI, 1'b0, '0);
+    else check_answer(answer, what, kind == 1 ? SrspRspV : SrspRspI, 1'b1, old_value);
+
+    // a probe of the same entry finds it snooped, clean, or still dirty after a probe
+    again_snoop = home.inject_snoop(inst, SnpProbe, evict.req.addr);
+    while (!again_snoop.answered && waited < 200) begin
+      home.wait_cycles(1);
+      waited++;
+    end
+    if (!again_snoop.answered) fail($sformatf("%s: second snoop never answered", what));
+    else if (clean || kind != 1) begin
+      if (again_snoop.answer != SrspRspI || again_snoop.has_data)
+        fail($sformatf(
+             "%s: second snoop answered %s%s, expected RspI",
+             what,
+             again_snoop.answer.name(),
+             again_snoop.has_data ? " with data" : ""
+             ));
+    end else if (again_snoop.answer != SrspRspV || !again_snoop.has_data ||
+                 again_snoop.data !== old_value) begin
+      fail($sformatf(
+           "%s: second snoop answered %s, expected RspV with the line",
+           what,
+           again_snoop.answer.name()
+           ));
+    end
     if (miss_first && allocate != null && allocate.cycle >= snoop.cycle)
       fail($sformatf("%s: the miss reached its tag after the snoop arrived", what));
     wait_done(host, 2000, kind_name(kind), ok);
@@ -691,11 +820,16 @@ class chc_test_race_pending_wb extends chc_race_test;
              "%s: request at %0d not after the WbAck at %0d", what, request.cycle, wback.cycle));
       if (snoop.cycle > evict.cycle && snoop.cycle < wback.cycle) reached++;
     end
-    if (kind != 1 && home.stat("stale_dirty") != stale + 1)
-      fail($sformatf("%s: %0d stale DirtyEvicts, expected 1", what, home.stat("stale_dirty") - stale
+    if ((clean || kind != 1) && home.stat(clean ? "stale_clean" : "stale_dirty") != stale + 1)
+      fail($sformatf(
+           "%s: %0d stale evictions, expected 1",
+           what,
+           home.stat(
+               clean ? "stale_clean" : "stale_dirty"
+           ) - stale
            ));
     $display(
-        "%s: %s, DirtyEvict at %0d, snoop at %0d answered %s at %0d, WbAck at %0d, request at %0d",
+        "%s: %s, eviction at %0d, snoop at %0d answered %s at %0d, WbAck at %0d, request at %0d",
         name, what, evict.cycle, snoop.cycle, answer == null ? "never" : answer.srsp.op.name(),
         answer == null ? 0 : answer.cycle, wback == null ? 0 : wback.cycle,
         request == null ? 0 : request.cycle);
@@ -710,11 +844,12 @@ class chc_test_race_pending_wb extends chc_race_test;
     start();
     // evictions reach the home late, so a snoop can still be sent after one is posted
     home.cfg.latency_to_home = 24;
-    for (int number = 0; number < 6; number++) trial(number, number % 2, number / 2);
+    for (int number = 0; number < 12; number++)
+      trial(number, number % 2, (number / 2) % 3, number >= 6);
     home.cfg.latency_to_home = -1;
     read_back();
-    $display("%s: %0d of 6 snoops arrived between the DirtyEvict and its WbAck", name, reached);
-    if (reached != 6) fail($sformatf("only %0d of 6 snoops met a pending writeback", reached));
+    $display("%s: %0d of 12 snoops arrived between the eviction and its WbAck", name, reached);
+    if (reached != 12) fail($sformatf("only %0d of 12 snoops met a pending writeback", reached));
     home.print_stats();
   endtask
 
@@ -1253,6 +1388,9 @@ class chc_test_race_granted_snoop extends chc_race_test;
     chc_race_op hosts[$];
     chc_race_event requests[$];
     chc_race_op op;
+    chc_home_snoop ungranted;
+    chc_home_snoop probes[$];
+    chc_race_event second;
     longint start_cycle;
     int kinds[3] = '{0, 2, 1};
     int count = 0;
@@ -1280,18 +1418,27 @@ class chc_test_race_granted_snoop extends chc_race_test;
     $display("%s: %0d requests outstanding", name, count);
     if (count != Trackers)
       fail($sformatf("%0d requests outstanding, expected %0d", count, Trackers));
-    for (int i = 0; i < monitor.events[inst].size() && requests.size() < 3; i++) begin
+    for (int i = 0; i < monitor.events[inst].size() && requests.size() < 4; i++) begin
       chc_race_event entry = monitor.events[inst][i];
       if (entry.kind == RaceReq && entry.cycle >= start_cycle) requests.push_back(entry);
     end
 
-    // GO without data, then a snoop of each line
+    // before its GO a tracker's line is invalid to a snoop
+    ungranted = home.inject_snoop(inst, SnpInv, requests[3].req.addr);
+    requests.pop_back();
+    home.wait_cycles(40);
+    if (!ungranted.answered || ungranted.answer != SrspRspI || ungranted.has_data)
+      fail("snoop of a line whose tracker has no GO not answered RspI at once");
+
+    // GO without data, then a snoop of each line and a probe behind it
     foreach (requests[i]) home.release_go(inst, requests[i].req.addr);
     home.wait_cycles(20);
     foreach (requests[i]) begin
       start_host(kinds[i], {requests[i].req.addr, 6'b0}, op);
       hosts.push_back(op);
     end
+    home.wait_cycles(10);
+    foreach (requests[i]) probes.push_back(home.inject_snoop(inst, SnpProbe, requests[i].req.addr));
     home.wait_cycles(100);
     foreach (requests[i]) begin
       chc_race_event go = monitor.find_rsp(inst, RspGo, requests[i].req.tag, requests[i].cycle);
@@ -1327,6 +1474,16 @@ class chc_test_race_granted_snoop extends chc_race_test;
         fail($sformatf(
              "%s: host got %h, expected %h", what, hosts[i].data, old_values[requests[i].req.addr]
              ));
+
+      // the probe behind it is answered later, from the state that the first snoop left
+      for (int waited = 0; waited < 200 && !probes[i].answered; waited++) home.wait_cycles(1);
+      second = monitor.find_srsp(inst, probes[i].tag, start_cycle);
+      if (!probes[i].answered || second == null)
+        fail($sformatf("%s: probe behind it unanswered", what));
+      else if (answer != null && second.cycle <= answer.cycle)
+        fail($sformatf("%s: probe behind it answered first", what));
+      else if (probes[i].has_data || probes[i].answer != (kinds[i] == 2 ? SrspRspI : SrspRspV))
+        fail($sformatf("%s: probe behind it answered %s", what, probes[i].answer.name()));
     end
 
     home.hold_grants[inst] = 0;
@@ -1749,6 +1906,98 @@ class chc_test_race_stray_msgs extends chc_race_test;
     else seen++;
   endtask
 
+  // a GO for every tracker while the only busy one waits on the table to issue its request
+  task waiting_go();
+    addr_t lines[$];
+    addr_t victim;
+    chc_race_op miss;
+    chc_race_op again;
+    chc_race_event evict;
+    chc_race_event allocate;
+    int found = 0;
+    bit ok;
+
+    fill_set(inst, 1, 150, lines);
+    wait_quiet();
+    home.hold_wbacks[inst] = 1;
+    start_read(inst, lines[Ways], miss);
+    wait_evict(inst, monitor.now, 200, evict);
+    if (evict == null) begin
+      fail("the miss evicted nothing");
+      return;
+    end
+    wait_done(miss, 2000, "miss", ok);
+    victim = {evict.req.addr, 6'b0};
+    start_read(inst, victim, again);
+    wait_tag(inst, evict.req.addr, evict.cycle, int'(StP), 100, allocate);
+    if (allocate == null) begin
+      fail("the miss on the victim wrote no tag");
+      return;
+    end
+    home.wait_cycles(10);
+    for (int tag = 0; tag < Trackers; tag++) begin
+      rsp_msg_t rsp = '{op: RspGo, grant: GrantE, err: 1'b0, tag: TrackerWidth'(tag)};
+      home.inject_rsp(inst, rsp);
+    end
+    home.wait_cycles(200);
+    for (int i = 0; i < monitor.events[inst].size(); i++) begin
+      chc_race_event entry = monitor.events[inst][i];
+      if (entry.kind == RaceRsp && entry.rsp.op == RspGo && entry.cycle > allocate.cycle) found++;
+    end
+    if (found != Trackers)
+      fail($sformatf("%0d of %0d stray GOs reached the instance", found, Trackers));
+    else seen++;
+    if (monitor.find_req(inst, evict.req.addr, evict.cycle) != null)
+      fail("request sent while its line's writeback was pending");
+    if (again.done) fail("a read waiting to issue its request ended on a stray GO");
+    wait_wback(evict.req.addr);
+    home.release_wback(inst, evict.req.addr);
+    wait_done(again, 2000, "read of the victim", ok);
+    if (ok) check_read(again, victim, value_of(victim), "read after stray GOs");
+    home.hold_wbacks[inst] = 0;
+    home.release_wbacks(inst);
+    wait_quiet();
+  endtask
+
+  // a second GO while the data is held, then a first and a second data beat
+  task doubled();
+    addr_t addr = set_line(2, 151, 0);
+    chc_race_op read;
+    chc_race_event request;
+    chc_race_event go;
+    rsp_msg_t rsp;
+    dat_msg_t fdat;
+    bit ok;
+
+    home.hold_grants[inst] = 1;
+    start_read(inst, addr, read);
+    wait_req(inst, line_of(addr), read.t_start, 200, request);
+    if (request == null) begin
+      fail("no request for the doubled line");
+      return;
+    end
+    home.wait_cycles(10);
+    home.hold_grants[inst] = 0;
+    home.release_go(inst, line_of(addr));
+    home.wait_cycles(20);
+    go  = monitor.find_rsp(inst, RspGo, request.req.tag, request.cycle);
+    rsp = '{op: RspGo, grant: GrantE, err: 1'b0, tag: request.req.tag};
+    home.inject_rsp(inst, rsp);
+    home.wait_cycles(20);
+    if (go == null || monitor.find_rsp(inst, RspGo, request.req.tag, go.cycle + 1) == null)
+      fail("the GO or the second GO never reached the instance");
+    else seen++;
+    if (read.done) fail("read ended without its data");
+    fdat.tag  = request.req.tag;
+    fdat.data = value_of(addr);
+    home.inject_fdat(inst, fdat);
+    home.release_grant(inst, line_of(addr));
+    wait_done(read, 2000, "read with two data beats", ok);
+    if (ok) check_read(read, addr, value_of(addr), "read with two data beats");
+    home.wait_cycles(20);
+    wait_quiet();
+  endtask
+
   task body();
     rsp_msg_t rsp;
     dat_msg_t fdat;
@@ -1821,6 +2070,25 @@ class chc_test_race_stray_msgs extends chc_race_test;
     check_reg(ErrStatus, 32'h0000_0101, "reserved SNP opcode");
     traffic(3);
 
+    // GO for a tracker that has not issued its request
+    write_reg(ErrStatus, 32'h0000_1f0f);
+    waiting_go();
+    check_reg(ErrStatus, 32'h0000_1001, "GO for a tracker waiting to issue");
+
+    // RegionAck with no region message outstanding
+    write_reg(ErrStatus, 32'h0000_1f0f);
+    start_cycle = monitor.now;
+    rsp = '{op: RspRegionAck, grant: GrantS, err: 1'b0, tag: 6'd0};
+    home.inject_rsp(inst, rsp);
+    expect_wire(RaceRsp, int'(RspRegionAck), 0, start_cycle, "RegionAck");
+    check_reg(ErrStatus, 32'h0000_0201, "RegionAck with no region message");
+
+    // second GO and second data beat of one request
+    write_reg(ErrStatus, 32'h0000_1f0f);
+    doubled();
+    check_reg(ErrStatus, 32'h0000_1801, "second GO and second data beat");
+    traffic(4);
+
     // every dropped message gave its credit back
     wait_quiet();
     home.wait_cycles(20);
@@ -1837,7 +2105,7 @@ class chc_test_race_stray_msgs extends chc_race_test;
     write_reg(ErrStatus, 32'h0000_1f0f);
     write_reg(IrqStatus, 32'h3);
     read_back();
-    if (seen != 5) fail($sformatf("only %0d of 5 stray messages reached the instance", seen));
+    if (seen != 8) fail($sformatf("only %0d of 8 stray message kinds reached the instance", seen));
     home.print_stats();
   endtask
 
@@ -2045,12 +2313,147 @@ class chc_test_race_write_fill_edge extends chc_race_test;
 
 endclass
 
+// a write turns a clean line dirty in the cycles before a miss evicts it. The other fifteen ways
+// wait for fills, so the written line stays the only victim although the write makes it the
+// most recently used.
+class chc_test_race_write_evict extends chc_race_test;
+
+  longint miss_to_evict;
+  longint write_to_tag;
+  int close[3];
+
+  function new(chc_home home);
+    super.new(home, "race_write_evict");
+  endfunction
+
+  // the line of tag 0 clean, the other ways reserved for held fills
+  task prepare(int bank, int set, ref addr_t lines[$], ref chc_race_op pending[$]);
+    data_t data;
+    chc_race_op op;
+    chc_race_event reserved;
+    lines.delete();
+    pending.delete();
+    for (int tag = 0; tag <= Ways; tag++) lines.push_back(set_line(bank, set, tag));
+    cluster_read(inst, lines[0], data);
+    void'(value_of(lines[0]));
+    wait_quiet();
+    home.hold_grants[inst] = 1;
+    for (int tag = 1; tag < Ways; tag++) begin
+      start_read(inst, lines[tag], op);
+      pending.push_back(op);
+    end
+    wait_tag(inst, line_of(lines[Ways-1]), pending[0].t_start, int'(StP), 200, reserved);
+    home.wait_cycles(10);
+  endtask
+
+  task finish_trial(addr_t lines[$], chc_race_op pending[$]);
+    bit ok;
+    home.hold_grants[inst] = 0;
+    home.release_grants(inst);
+    foreach (pending[i]) begin
+      wait_done(pending[i], 2000, "access behind the held fills", ok);
+      if (pending[i].err) fail("access behind the held fills answered SLVERR");
+    end
+    wait_quiet();
+    read_back('{lines[0]});
+  endtask
+
+  // the write is started offset cycles after the miss (before it when negative)
+  task trial(int number, int offset, bit measure);
+    addr_t lines[$];
+    chc_race_op pending[$];
+    chc_race_op miss;
+    chc_race_op write;
+    chc_race_event evict;
+    chc_race_event upgrade;
+    chc_race_event message;
+    longint miss_cycle;
+    longint write_cycle;
+    string what = $sformatf("trial %0d (offset %0d)", number, offset);
+    bit ok;
+
+    prepare(number % Banks, 20 + number, lines, pending);
+    fork
+      begin
+        if (offset < 0) home.wait_cycles(-offset);
+        miss_cycle = monitor.now;
+        start_read(inst, lines[Ways], miss);
+      end
+      begin
+        if (offset > 0) home.wait_cycles(offset);
+        write_cycle = monitor.now;
+        start_write(inst, lines[0], 1, write);
+      end
+    join
+    // a write that comes after the eviction finds every way reserved and waits for the fills
+    pending.push_back(miss);
+    pending.push_back(write);
+    home.wait_cycles(40);
+
+    evict   = monitor.find_tag(inst, line_of(lines[Ways]), miss_cycle);
+    upgrade = monitor.find_tag(inst, line_of(lines[0]), write_cycle, int'(StM));
+    message = monitor.find_req(inst, line_of(lines[0]), miss_cycle, 1'b0);
+    if (evict == null || !evict.old_valid || evict.old_line != line_of(lines[0])) begin
+      fail($sformatf("%s: the miss did not take the only clean way", what));
+      finish_trial(lines, pending);
+      return;
+    end
+    if (measure) begin
+      miss_to_evict = evict.cycle - miss_cycle;
+      if (upgrade != null) write_to_tag = upgrade.cycle - write_cycle;
+    end
+    if (message == null) begin
+      fail($sformatf("%s: the line left the set without an eviction", what));
+    end else if (upgrade != null && upgrade.cycle < evict.cycle) begin
+      // written before it left, so the eviction carries the write
+      if (message.req.op != ReqDirtyEvict)
+        fail($sformatf(
+             "%s: line made dirty at %0d left at %0d by %s",
+             what,
+             upgrade.cycle,
+             evict.cycle,
+             message.req.op.name()
+             ));
+      else if (message.edat.data !== value_of(lines[0]))
+        fail($sformatf(
+             "%s: DirtyEvict data %h, expected %h", what, message.edat.data, value_of(lines[0])));
+      else if (evict.cycle - upgrade.cycle <= 3) close[evict.cycle-upgrade.cycle-1]++;
+      $display("%s: %s, written at %0d, evicted at %0d by %s", name, what, upgrade.cycle,
+               evict.cycle, message.req.op.name());
+    end else begin
+      // written after it left, so the clean line went and the write missed
+      if (message.req.op != ReqCleanEvict)
+        fail($sformatf("%s: clean line left by %s", what, message.req.op.name()));
+      $display("%s: %s, evicted at %0d by %s, written after", name, what, evict.cycle,
+               message.req.op.name());
+    end
+    finish_trial(lines, pending);
+  endtask
+
+  task body();
+    start();
+    trial(0, -40, 1);
+    for (int target = -2; target <= 5; target++)
+      trial(target + 3, int'(miss_to_evict) - int'(write_to_tag) - target, 0);
+    $display("%s: lines written 1, 2 and 3 cycles before their eviction: %0d %0d %0d", name,
+             close[0], close[1], close[2]);
+    // the same-set hold keeps the miss at least two cycles behind the write
+    if (close[1] == 0) fail("no line was written two cycles before its eviction");
+    home.print_stats();
+  endtask
+
+endclass
+
 task chc_home::run_race_test(string name, output bit handled);
   chc_home_test test;
   handled = 1;
   case (name)
     "race_snoop_evict": begin
-      chc_test_race_snoop_evict t = new(this);
+      chc_test_race_snoop_evict t = new(this, 0);
+      test = t;
+    end
+    "race_snoop_burst": begin
+      chc_test_race_snoop_evict t = new(this, 1);
       test = t;
     end
     "race_pending_wb": begin
@@ -2095,6 +2498,10 @@ task chc_home::run_race_test(string name, output bit handled);
     end
     "race_write_fill_edge": begin
       chc_test_race_write_fill_edge t = new(this);
+      test = t;
+    end
+    "race_write_evict": begin
+      chc_test_race_write_evict t = new(this);
       test = t;
     end
     default: handled = 0;
