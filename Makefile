@@ -74,3 +74,23 @@ synth: | $(BUILD)
 .PHONY: mutants
 mutants:
 	python3 mutants/run.py --jobs $(JOBS)
+
+# protocol and pipeline models, run outside CI; each check must end within five minutes
+MODELS := protocol pipeline
+MODEL_THREADS ?= 3
+
+.PHONY: model
+model: | $(BUILD)
+	@command -v rumur > /dev/null || { echo "model: rumur is not installed"; exit 1; }
+	@mkdir -p $(BUILD)/model
+	@set -e; for name in $(MODELS); do \
+	  rumur --quiet --threads $(MODEL_THREADS) --output $(BUILD)/model/$$name.c model/$$name.m; \
+	  cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
+	  status=0; timeout 300 $(BUILD)/model/$$name > $(BUILD)/model/$$name.log 2>&1 || status=$$?; \
+	  if [ $$status -ne 0 ] || ! grep -q 'No error found' $(BUILD)/model/$$name.log; then \
+	    tail -60 $(BUILD)/model/$$name.log; \
+	    echo "model: $$name failed (exit $$status, 124 is the five-minute limit)"; exit 1; \
+	  fi; \
+	  echo "model: $$name $$(grep -E 'states, .* rules fired' $(BUILD)/model/$$name.log | tr -s ' \t' ' ')"; \
+	done
+	@echo "model: passed"
