@@ -142,11 +142,14 @@ own evictions in S3 and S4 together with the register's busy flag, so it does no
 an occupied register.
 Any younger cluster operation to the same line is rejected too, so a cluster operation never
 passes an older one to its line. The entry gate in S0 guarantees that a rejected operation
-always has a place.
+always has a place. The queue replays its head only, and the head keeps its place until it
+completes, so an operation that is rejected again stays at the head and is not counted twice.
 
 A snoop that cannot finish is rejected back to the snoop engine and keeps its queue entry. The
 reasons are a tracker that has its GO but not its fill, and a dirty table entry whose data has
-not yet been written.
+not yet been written. The data-in flag is registered, so S2 sees it in the cycle after the victim
+register writes the table data RAM. A rejected snoop does not hold back RSP messages that arrive
+after it.
 
 Response queue
 --------------

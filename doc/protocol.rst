@@ -59,8 +59,9 @@ Messages
      - Downgrade to S. A dirty holder returns its data.
    * - SnpProbe
      - SNP
-     - Non-invalidating read used by the host agent. The holder keeps its state and returns its
-       data if the line is dirty.
+     - Non-invalidating read used by the host agent. It is sent only to the device that the
+       directory holds as owner. The holder keeps its state and returns its data if the line is
+       dirty.
    * - RspI, RspS, RspV
      - SRSP
      - The line is now invalid, shared, or unchanged (RspV answers SnpProbe).
@@ -197,8 +198,10 @@ The home obeys the rules below, and the behavioral home of the testbench impleme
 7. REQ and EDAT buffers are freed when the home takes the message into its own tracking, not when
    it answers. The home can track all messages that a device can have outstanding (64 requests
    and 64 evictions), and it advertises at least 16 REQ, 8 EDAT and 8 SRSP credits.
-8. On RegionClaim the home recalls all copies of the region's lines from the other agents, writes
-   dirty data to HBM, records the region as owned by the claiming device and answers RegionAck.
+8. On RegionClaim the home recalls all copies of the region's lines from the other agents with
+   SnpInv, writes dirty data to HBM, records the region as owned by the claiming device and
+   answers RegionAck. A claim from the device that already owns the region is answered RegionAck
+   without ``err``.
    On RegionRelease from the owning device it records the region as its own and answers
    RegionAck. A claim of a region owned by another device, or a release by a device that does not
    own the region, is answered RegionAck with ``err`` set and changes nothing. The home answers
@@ -206,10 +209,12 @@ The home obeys the rules below, and the behavioral home of the testbench impleme
    refuses such accesses from its own agents.
 9. When the ``link_active_o`` of a device falls, the home drops all messages in flight to that
    device. It discards each request, eviction and response received from the device and not yet
-   answered, together with their pending credit returns. It answers its own pending snoops to the
-   device as RspI, removes the device from the directory, takes back all regions that the device
-   owned and sets its credit counters toward the device to zero. It returns its full initial
-   credits once ``link_active_o`` rises again. Dirty data that the device held is lost.
+   answered, together with their pending credit returns. Snoops that such a request has already
+   sent to other agents are still collected, and their data is written to memory under rule 6,
+   but no GO is sent. It answers its own pending snoops to the device as RspI, removes the device
+   from the directory, takes back all regions that the device owned and sets its credit counters
+   toward the device to zero. It returns its full initial credits once ``link_active_o`` rises
+   again. Dirty data that the device held is lost.
 
 
 Snoop conflicts
@@ -308,37 +313,177 @@ in the interface specification.
 Model checking
 ==============
 
-Two Murphi models check the protocol and are run by ``make model``, outside CI. Each checks
-ownership, data, order and deadlock, at the smallest size at which requests collide. Each
-counterexample that a model finds becomes a test in the test list.
+Two Murphi models check the protocol. ``make model`` translates each with rumur, compiles the
+verifier with ``-O2 -mcx16`` and runs it with three threads. The target fails when rumur is
+missing, when a model reports an error, a deadlock or a cover point that is never reached, and
+when a check does not end within five minutes. It is not part of CI.
 
-The protocol model holds two instances and the home. A message that a state does not expect is an
-error. It leaves out the bank pipeline (a device handles each message in one atomic step), the
-cluster and HBM AXI ports, and the other two instances.
-
-The pipeline model holds one bank pipeline, cycle by cycle, with two trackers and two table
-entries, and only the stalls and bypasses that the microarchitecture states. It leaves out the
-link and the home, whose messages arrive as events in any order that the rules allow, the other
-three banks and the cluster port.
-
-The models have not yet been run.
+Both models check the properties below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 19 19 19 19
+   :widths: 18 41 41
+
+   * - Property
+     - Protocol model
+     - Pipeline model
+   * - Single writer or many readers
+     - No two instances hold the line in E or M, and no instance holds it in S beside a writer.
+       A device that holds a home line is in the directory.
+     - The bank holds no copy of a line when another agent's write is performed. A way that
+       holds a line is in the directory.
+   * - Data
+     - Every valid copy, read hit, fill, probe answer and host read has the last value written.
+     - Read hits, fills, victims, snoop answers and evictions carry the last value written, and a
+       write merged into a P way is not lost.
+   * - Order
+     - No request leaves while its line has a table entry.
+     - No request leaves while its line has a table entry.
+   * - Deadlock
+     - From every reachable state, all trackers, table entries, flips and messages can drain.
+     - From every reachable state, the replay queue, the snoop, the trackers and the table can
+       drain. The stages and the victim register empty by themselves.
+   * - Unexpected messages
+     - A GO, GO_ERR, fill beat, WbAck or RegionAck that the instance does not expect, and a snoop
+       response or line request that the home does not expect, are errors.
+     - Not modeled, because the home is part of the environment.
+
+Protocol model
+--------------
+
+The protocol model (``model/protocol.m``) holds two instances and the home, with one line in one
+region and a line of one byte that takes two values. Each instance has one way, one tracker and
+one table entry for the line, an owner table, a flip sequencer, one REQ and one EDAT credit and a
+single SRSP output register. The RSP and SNP messages to an instance share a queue of two places,
+in which an RSP can pass a waiting snoop but never an older RSP. The home keeps the directory,
+memory and one transaction per line, and it follows rules 1 to 9. Cluster reads and writes,
+evictions, flips to any owner and one reset of either instance can happen in any state. The host
+agent caches nothing. It reads with SnpProbe, writes with SnpInv, and is refused while an
+instance owns the region.
+
+The model leaves out the items below.
+
+* The bank pipeline. An instance handles each message in one atomic step.
+* Secondary requests. A read waits while its line has a tracker, and a write merges into it.
+* Conflicts between lines. With one line, a victim is evicted at any time rather than chosen.
+* The cluster and HBM ports. An HBM read or write is one atomic step.
+* The third and fourth instances, a caching host agent, and credit counts above one.
+
+Pipeline model
+--------------
+
+The pipeline model (``model/pipeline.m``) holds one bank, cycle by cycle from S1 to S4, with two
+trackers, two table entries, one victim register, a replay queue of two places and secondary
+lists of two requests. The bank has one set of two ways, so every operation meets the same-set
+hold, and three lines, so that victims are evicted. The model contains the S3 bypasses of the
+rows written by S4 in the same and the previous cycle, the replay of rejected cluster operations,
+the reject and retry of snoops, the data-in flag, and the rule that an entry or tracker retiring
+in a cycle does not match in that cycle's S2. The home grants any issued request and acknowledges
+any eviction at any time, and another agent reads or writes a line through a snoop. The victim
+way is a free choice.
+
+The model leaves out the items below.
+
+* The other three banks, their searches and the one-offer-per-cycle fill arbitration.
+* S0. Arbitration places an operation straight into S1, which shortens the path of every
+  operation by one cycle and leaves the same-set hold as it is.
+* The response queue, which is taken to have room always.
+* The four-cycle sit-out of a rejected snoop, so a snoop can be offered again at once.
+* The round robin of four victim registers. The register of the bank writes the table in the
+  cycle after S4.
+* The tag RAM and its bypass. S2 reads the tag row as the last decide stage left it, which the
+  same-set hold and the tag bypass provide in the design.
+* Local lines, the HBM master, flush and init steps, and byte masks (a line is one byte).
+
+Runs with these limits alone did not end within five minutes, so the model was cut down further:
+
+* At most one cluster operation is in the bank at a time, from S1 to S4 or in the replay queue.
+* Other agents make one access in a run, a write (SnpInv) or a read (SnpData), and no new cluster
+  operation enters while that snoop is pending.
+* The home gives GrantS only to a RdShared that a write has joined. Other S lines come from
+  SnpData.
+* When two fills are ready, the same tracker always goes first.
+
+The model therefore does not check two cluster operations in the pipeline at once, and with them
+the order of cluster operations to one line (the model keeps that check, but it cannot fail with
+one operation), a full replay queue, SnpProbe (which the protocol model covers), a second snoop,
+or a fill in S without a merged write.
+
+Results
+-------
+
+The figures below were measured by ``make model`` with three threads on a shared machine. The
+whole target, with translation and compilation, took 4 minutes 34 seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 18 14 28
 
    * - Model
      - States
      - Rules fired
-     - Time
+     - Check time
      - Result
-   * - protocol model
-     - not yet run
-     - not yet run
-     - not yet run
-     - not yet run
-   * - pipeline model
-     - not yet run
-     - not yet run
-     - not yet run
-     - not yet run
+   * - Protocol model
+     - 1,699,004
+     - 10,463,596
+     - 84 s
+     - No error, every cover point reached
+   * - Pipeline model
+     - 1,138,798
+     - 3,948,458
+     - 96 s
+     - No error, every cover point reached
+
+Decisions
+---------
+
+Writing the models required the decisions below, which the specification did not state. Each is
+now stated where it belongs.
+
+* The home recalls the copies of a claimed region with SnpInv (rule 8).
+* A claim from the device that already owns the region is answered RegionAck without ``err``
+  (rule 8).
+* The home sends SnpProbe only to the device that the directory holds as owner (Messages).
+* Snoops that a discarded request of a reset device has already sent are still collected, and
+  their data is written to memory (rule 9).
+* A rejected snoop does not hold back RSP messages that arrive after it (microarchitecture
+  specification, Replay).
+* A replayed operation keeps its place at the head of the replay queue until it completes
+  (microarchitecture specification, Replay).
+* The data-in flag of a table entry is registered, so S2 sees it in the cycle after the victim
+  register writes the table (microarchitecture specification, Replay).
+
+Findings
+--------
+
+Neither model found a case that breaks a property, so no counterexample has become a directed
+test. The decisions listed above are the only changes that the models brought to the
+specification.
+
+To show that the checks can fail, each model was also run on copies with one fault planted by
+hand. These runs are not part of ``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - Model
+     - Planted fault
+     - Result
+   * - Protocol
+     - A fill with GrantS and merged bytes sets S instead of asking for RdOwn again.
+     - Caught: fill returns a stale value.
+   * - Protocol
+     - The home snoops only the owner on RdOwn and leaves sharers alone.
+     - Caught: single writer or many readers.
+   * - Pipeline
+     - S3 takes no bypass from the row written by S4 in the previous cycle.
+     - Caught: fill merges a collided row.
+   * - Pipeline
+     - A miss to a line with a table entry does not wait for it.
+     - Caught: request leaves while its line's writeback is pending.
+   * - Pipeline
+     - The victim register check ignores dirty victims in S3 and S4.
+     - Not caught, because with one cluster operation in the bank no second victim can meet the
+       first in S3 or S4. The bank testbench must cover this case.
