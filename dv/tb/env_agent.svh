@@ -99,7 +99,8 @@ class chc_axi_agent;
 
   // submit
 
-  function void submit(chc_axi_txn t);
+  // a read submitted first goes ahead of the queued reads
+  function void submit(chc_axi_txn t, bit first = 0);
     t.uid = next_uid++;
     t.slverr.delete();
     for (int unsigned n = 0; n < t.beats(); n++)
@@ -108,6 +109,8 @@ class chc_axi_agent;
       aw_q.push_back(t);
       w_q.push_back(t);
       t.w_early = $urandom_range(99) < w_early_pct;
+    end else if (first) begin
+      ar_q.push_front(t);
     end else begin
       ar_q.push_back(t);
     end

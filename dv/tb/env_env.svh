@@ -241,7 +241,6 @@ class chc_env;
   // takes the eviction after its inbound latency and a later host access finds the line gone.
   // Writes reach sharers as well, so most chases write.
   task run_chaser(chc_stream_cfg cfg, int unsigned pct, int unsigned write_pct);
-    chasing = 1;
     while (chasing) begin
       line_t line;
       @(posedge axi[0].clk_i);
@@ -260,6 +259,20 @@ class chc_env;
         data_t d;
         host_read(line, d);
       end
+    end
+  endtask
+
+  // reads by an instance of the lines that it has just evicted, ahead of its queued reads, so
+  // that they miss while the writeback is pending
+  task run_cluster_chaser(int inst, int unsigned pct);
+    longint chased_here = race.evicted_count[inst];
+    while (chasing) begin
+      @(posedge axi[0].clk_i);
+      if (race.evicted_count[inst] == chased_here) continue;
+      chased_here = race.evicted_count[inst];
+      if ($urandom_range(99) >= pct) continue;
+      agent[inst].submit(
+          line_txn(0, {race.last_evicted[inst], 6'b0}, axi_id_t'($urandom_range(AxiIds - 1))), 1);
     end
   endtask
 

@@ -21,6 +21,8 @@ class chc_race_monitor;
   line_t recent[$];
   int unsigned recent_depth = 32;
   longint recent_count;
+  line_t last_evicted[Devices];
+  longint evicted_count[Devices];
 
   // counts
   longint miss_meets[Devices];
@@ -98,6 +100,8 @@ class chc_race_monitor;
         granted_s[dev].delete(line);
         recent.push_back(line);
         recent_count++;
+        last_evicted[dev] = line;
+        evicted_count[dev]++;
         if (recent.size() > recent_depth) void'(recent.pop_front());
       end
       ReqRdShared, ReqRdOwn: begin

@@ -285,10 +285,17 @@ class chc_test_hot_set extends chc_test;
   endfunction
 
   virtual task body();
+    env.chasing = 1;
     fork
       env.run_chaser(cfg, 70, 60);
       env.run_chaser(cfg, 70, 60);
     join_none
+    foreach (env.agent[i]) begin
+      automatic int inst = i;
+      fork
+        env.run_cluster_chaser(inst, 30);
+      join_none
+    end
     fork
       begin
         foreach (env.agent[i]) begin
