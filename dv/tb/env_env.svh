@@ -244,10 +244,10 @@ class chc_env;
     while (chasing) begin
       line_t line;
       @(posedge axi[0].clk_i);
-      if (race.recent_count == chased) continue;
-      chased = race.recent_count;
+      if (race.evictions == chased) continue;
+      chased = race.evictions;
       if ($urandom_range(99) >= pct) continue;
-      line = race.recent[race.recent.size()-1];
+      line = race.last_line;
       if ($urandom_range(99) < write_pct) begin
         data_t d;
         strb_t s = '1;

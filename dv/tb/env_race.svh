@@ -17,10 +17,9 @@ class chc_race_monitor;
   bit aw_beat_access[Devices][$];
   bit w_beat_access[Devices][$];
 
-  // evictions seen on REQ, for traffic that chases them
-  line_t recent[$];
-  int unsigned recent_depth = 32;
-  longint recent_count;
+  // last eviction seen on REQ, for traffic that chases it
+  line_t last_line;
+  longint evictions;
   line_t last_evicted[Devices];
   longint evicted_count[Devices];
 
@@ -98,11 +97,10 @@ class chc_race_monitor;
         pending[dev][line]   = 1;
         entry_line[dev][tag] = line;
         granted_s[dev].delete(line);
-        recent.push_back(line);
-        recent_count++;
+        last_line = line;
+        evictions++;
         last_evicted[dev] = line;
         evicted_count[dev]++;
-        if (recent.size() > recent_depth) void'(recent.pop_front());
       end
       ReqRdShared, ReqRdOwn: begin
         if (req.op == ReqRdOwn && granted_s[dev].exists(line)) begin

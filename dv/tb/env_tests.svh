@@ -260,6 +260,7 @@ class chc_test_hot_set extends chc_test;
   endfunction
 
   virtual function void configure();
+    string names = "";
     cfg = new;
     cfg.block_bytes = Banks * 64;
     pick_sets(set_list, pick('{1, 2, 2, 3}));
@@ -279,7 +280,8 @@ class chc_test_hot_set extends chc_test;
       add_hot_tags(streams[i].other_blocks, set_list, tags + i * private_tags, private_tags);
       streams[i].other_pct = 30;
     end
-    $display("hot set: sets %p of %0d per bank, %0d shared and %0d private tags on each", set_list,
+    foreach (set_list[s]) names = {names, $sformatf(" %0d", set_list[s])};
+    $display("hot set: sets%s of %0d per bank, %0d shared and %0d private tags on each", names,
              TbSets, tags, private_tags);
     foreach (env.agent[i]) vary_agent(i);
   endfunction
