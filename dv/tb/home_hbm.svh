@@ -34,6 +34,10 @@ class chc_hbm_model;
   longint unsigned reads;
   longint unsigned writes;
 
+  // lines whose next read or write is answered with the given error
+  axi_resp_e read_faults[line_t];
+  axi_resp_e write_faults[line_t];
+
   // master requests left waiting at the last edge, which must hold
   bit aw_held[Ports];
   bit w_held[Ports];
@@ -59,6 +63,14 @@ class chc_hbm_model;
   function int outstanding(int port);
     return aw_q[port].size() + b_pending[port].size() + r_pending[port].size() + int'(b_busy[port]) +
         int'(r_busy[port]);
+  endfunction
+
+  function void fail_next_read(line_t line, axi_resp_e resp);
+    read_faults[line] = resp;
+  endfunction
+
+  function void fail_next_write(line_t line, axi_resp_e resp);
+    write_faults[line] = resp;
   endfunction
 
   function void port_reset(int port);
@@ -160,8 +172,13 @@ class chc_hbm_model;
         rsp.last = beat == int'(ar.len);
         rsp.data = mem.read(line);
         rsp.resp = RespOkay;
-        if ($urandom_range(99) < cfg.hbm_rd_err_pct) begin
+        if (read_faults.exists(line)) begin
+          rsp.resp = read_faults[line];
+          read_faults.delete(line);
+        end else if ($urandom_range(99) < cfg.hbm_rd_err_pct) begin
           rsp.resp = RespSlvErr;
+        end
+        if (rsp.resp != RespOkay) begin
           rsp.data = '0;
           foreach (home.observers[i]) home.observers[i].hbm_error(port, 1'b0, line);
         end
@@ -207,7 +224,13 @@ class chc_hbm_model;
       axi_w_t w = w_q[port].pop_front();
       line_t line = aw.addr[AddrWidth-1:LineOffsetWidth] + line_t'(aw_beat[port]);
       bit last = aw_beat[port] == int'(aw.len);
-      bit fail = $urandom_range(99) < cfg.hbm_wr_err_pct;
+      axi_resp_e resp = $urandom_range(99) < cfg.hbm_wr_err_pct ? RespSlvErr : RespOkay;
+      bit fail;
+      if (write_faults.exists(line)) begin
+        resp = write_faults[line];
+        write_faults.delete(line);
+      end
+      fail = resp != RespOkay;
       if (w.last !== last)
         error(port, $sformatf("write beat %0d of %h with last %b", aw_beat[port], aw.addr, w.last));
       if (fail) foreach (home.observers[i]) home.observers[i].hbm_error(port, 1'b1, line);
@@ -217,7 +240,7 @@ class chc_hbm_model;
         write_rsp_t rsp;
         rsp.id   = aw.id;
         rsp.due  = due();
-        rsp.resp = fail ? RespSlvErr : RespOkay;
+        rsp.resp = resp;
         b_pending[port].push_back(rsp);
         void'(aw_q[port].pop_front());
         aw_beat[port] = 0;
