@@ -26,6 +26,20 @@ class chc_env_cluster extends chc_cluster_api;
     err = t.lost || t.resp_seen[0] != RespOkay;
   endtask
 
+  virtual task read_burst(int inst, addr_t addr, int unsigned beats, output bit err);
+    chc_axi_txn t = env.burst_txn(0, {addr[AddrWidth-1:LineOffsetWidth], 6'b0}, beats - 1, 6,
+                                  BurstIncr, axi_id_t'($urandom_range(AxiIds - 1)));
+    env.agent[inst].submit(t);
+    env.agent[inst].wait_done(t);
+    err = t.lost;
+    foreach (t.resp_seen[n]) if (t.resp_seen[n] != RespOkay) err = 1;
+  endtask
+
+  virtual function void set_ready(int inst, int unsigned r_ready_pct, int unsigned b_ready_pct);
+    env.agent[inst].r_ready_pct = r_ready_pct;
+    env.agent[inst].b_ready_pct = b_ready_pct;
+  endfunction
+
   virtual task start_traffic(int inst, addr_t lines[$], int unsigned ops);
     chc_stream_cfg cfg = new;
     foreach (lines[i]) cfg.blocks.push_back({lines[i][AddrWidth-1:LineOffsetWidth], 6'b0});
