@@ -14,6 +14,7 @@ package chc_home_pkg;
   `include "home_core.svh"
   `include "home_hbm.svh"
   `include "home_tests.svh"
+  `include "home_own_tests.svh"
 
   // checkers report through the home when there is one
   function automatic void tb_error(string msg);
