@@ -26,9 +26,10 @@ class chc_env_cluster extends chc_cluster_api;
     err = t.lost || t.resp_seen[0] != RespOkay;
   endtask
 
-  virtual task read_burst(int inst, addr_t addr, int unsigned beats, output bit err);
+  virtual task read_burst(int inst, addr_t addr, int unsigned beats, axi_id_t id,
+                          output bit err);
     chc_axi_txn t = env.burst_txn(0, {addr[AddrWidth-1:LineOffsetWidth], 6'b0}, beats - 1, 6,
-                                  BurstIncr, axi_id_t'($urandom_range(AxiIds - 1)));
+                                  BurstIncr, id);
     env.agent[inst].submit(t);
     env.agent[inst].wait_done(t);
     err = t.lost;

@@ -51,7 +51,8 @@ virtual class chc_cluster_api;
   pure virtual task wait_traffic(int inst);
 
   // full-line INCR read, with every response checked by the scoreboard
-  pure virtual task read_burst(int inst, addr_t addr, int unsigned beats, output bit err);
+  pure virtual task read_burst(int inst, addr_t addr, int unsigned beats, axi_id_t id,
+                               output bit err);
 
   pure virtual function void set_ready(int inst, int unsigned r_ready_pct, int unsigned b_ready_pct);
 

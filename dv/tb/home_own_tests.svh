@@ -68,6 +68,7 @@ virtual class chc_own_test extends chc_home_test;
   // traffic at the ports of every instance, kept for the checks
   own_line_seen_t line_requests[Devices][$];
   own_line_seen_t hbm_reads[Devices][$];
+  own_line_seen_t dirty_evictions[Devices][$];
   req_msg_t region_requests[Devices][$];
   realtime region_request_times[Devices][$];
   own_snp_seen_t snoops_seen[Devices][$];
@@ -113,6 +114,7 @@ virtual class chc_own_test extends chc_home_test;
     if (vif.req_valid === 1'b1) begin
       case (vif.req_msg.op)
         ReqRdShared, ReqRdOwn: line_requests[dev].push_back('{now, vif.req_msg.addr});
+        ReqDirtyEvict: dirty_evictions[dev].push_back('{now, vif.req_msg.addr});
         ReqRegionClaim, ReqRegionRelease: begin
           region_requests[dev].push_back(vif.req_msg);
           region_request_times[dev].push_back(now);
@@ -927,10 +929,72 @@ class chc_test_own_snoops extends chc_own_test;
     $display("%s: %0d responses checked, %0d snoops to instance %0d, worst latency %0d", name,
              srsp_checked, snoops_seen[dev].size(), dev, home.max_snoop_latency());
 
+    table_responses(dev, local_lines);
     flip(dev, local_region, OwnerHome, 1'b0, result);
     flip(dev, foreign_region, OwnerHome, 1'b0, result);
     wait_quiet();
     home.print_stats();
+  endtask
+
+  // probes of lines waiting in the table for a REQ credit, answered from the table's data, meet
+  // probes answered from the data arrays and snoops answered without a lookup
+  task table_responses(int dev, addr_t local_lines[$]);
+    data_t values[line_t];
+    line_t held[$];
+    int waited = 0;
+    int evictions_before;
+
+    for (int bank = 0; bank < Banks; bank++) begin
+      for (int k = 0; k < Ways; k++) begin
+        addr_t addr = alias_of(host_line(40000 + bank), k);
+        held.push_back(line_of(addr));
+        values[line_of(addr)] = random_data();
+        cluster_write(dev, addr, values[line_of(addr)], '1);
+      end
+    end
+    wait_quiet();
+
+    // the instance spends its REQ credits, so the victims of the next misses stay in the table
+    home.hold_req_credits(dev, 1);
+    for (int k = 0; k < 24; k++) begin
+      automatic addr_t addr = host_line(44000 + k * 4);
+      fork
+        cluster_read_expect(dev, addr, home.mem_peek(line_of(addr)), "read without credits");
+      join_none
+    end
+    while (home.req_credits_held_by(dev) != 0 && waited < 2000) begin
+      home.wait_cycles(1);
+      waited++;
+    end
+    if (home.req_credits_held_by(dev) != 0) fail("instance kept its REQ credits");
+    for (int bank = 0; bank < Banks; bank++) begin
+      for (int k = 0; k < 3; k++) begin
+        automatic addr_t addr = alias_of(host_line(40000 + bank), Ways + k);
+        fork
+          cluster_read_expect(dev, addr, home.mem_peek(line_of(addr)), "miss that evicts");
+        join_none
+      end
+    end
+    home.wait_cycles(100);
+
+    for (int round = 0; round < 2; round++) begin
+      foreach (held[k]) begin
+        inject_snoop(dev, SnpProbe, held[k], SrspRspV, 1'b1, values[held[k]]);
+        if (k % 4 == round)
+          inject_snoop(dev, snp_op_e'(k % 3), line_of(local_lines[k % local_lines.size()]),
+                       SrspRspI, 1'b0, '0);
+      end
+      wait_snoops(dev);
+    end
+    if (home.req_credits_held_by(dev) != 0) fail("instance got REQ credits during the probes");
+    evictions_before = dirty_evictions[dev].size();
+    home.hold_req_credits(dev, 0);
+    wait_quiet();
+    if (dirty_evictions[dev].size() - evictions_before != 3 * Banks)
+      fail($sformatf("%0d dirty evictions left the table after the probes, expected %0d",
+                     dirty_evictions[dev].size() - evictions_before, 3 * Banks));
+    check_snoop_order(dev);
+    $display("%s: %0d responses checked after the table probes", name, srsp_checked);
   endtask
 
 endclass
@@ -1179,9 +1243,9 @@ class chc_test_own_inflight_flip extends chc_own_test;
     int dev = $urandom_range(Devices - 1);
     owner_t code = owner_of_instance(inst_id_t'(dev));
     region_t region = region_t'(900 + $urandom_range(100));
-    int burst_first[3] = '{0, 256, 384};
-    int burst_beats[3] = '{256, 128, 64};
-    bit burst_err[3];
+    int burst_beats[4] = '{100, 32, 256, 64};
+    addr_t burst_addr[4];
+    bit burst_err[4];
     int bursts_done = 0;
     addr_t dirty[$];
     data_t dirty_values[$];
@@ -1191,7 +1255,6 @@ class chc_test_own_inflight_flip extends chc_own_test;
     realtime claimed;
     realtime started;
     realtime ended;
-    int reads_before;
 
     $display("%s: instance %0d, region %0d", name, dev, region);
     start_watch();
@@ -1204,20 +1267,32 @@ class chc_test_own_inflight_flip extends chc_own_test;
       cluster_write(dev, dirty[k], dirty_values[k], '1);
     end
 
-    // long bursts, with R held back so that the port is still splitting them
-    cluster.set_ready(dev, 25, 100);
-    reads_before = hbm_reads[dev].size();
-    for (int b = 0; b < 3; b++) begin
+    // bursts queued behind one that the port is splitting when the block begins. R is held
+    // until then, so that a burst to another region fills most read slots and the first burst of
+    // the region stops a few beats short of its end.
+    burst_addr[0] = host_line(20000);
+    burst_addr[1] = region_addr(region, 64);
+    burst_addr[2] = region_addr(region, 96);
+    burst_addr[3] = region_addr(region, 964);
+    cluster.set_ready(dev, 0, 100);
+    for (int b = 0; b < 4; b++) begin
       automatic int index = b;
       fork
         begin
-          cluster.read_burst(dev, region_addr(region, burst_first[index]), burst_beats[index],
+          home.wait_cycles(index == 0 ? 0 : 20);
+          cluster.read_burst(dev, burst_addr[index], burst_beats[index], axi_id_t'(index),
                              burst_err[index]);
           bursts_done++;
         end
       join_none
     end
-    while (hbm_reads[dev].size() - reads_before < 40) home.wait_cycles(1);
+    home.wait_cycles(120);
+    fork
+      begin
+        home.wait_cycles(40);
+        cluster.set_ready(dev, 100, 100);
+      end
+    join_none
 
     reg_write(dev, RegIrqStatus, '1);
     reg_write(dev, RegIrqEnable, IrqFlipDone);
@@ -1234,13 +1309,14 @@ class chc_test_own_inflight_flip extends chc_own_test;
           mem_line_region(seen.line) == int'(region) && !dirty_line.exists(seen.line))
         clean_cached[seen.line] = 1;
     end
+    $display("%s: flip from %0t, walk seen at %0t, end at %0t, last hbm read at %0t", name,
+             started, result.walk_seen, ended, hbm_reads[dev][$].when);
     $display("%s: %0d clean lines read before the walk, %0d bursts done at the end", name,
              clean_cached.num(), bursts_done);
     if (result.count !== {16'(clean_cached.num()), 16'd12})
       fail($sformatf("FLIP_COUNT %h, expected %0d invalidated and 12 written back", result.count,
                      clean_cached.num()));
-    cluster.set_ready(dev, 100, 100);
-    while (bursts_done < 3) home.wait_cycles(1);
+    while (bursts_done < 4) home.wait_cycles(1);
     foreach (burst_err[b]) if (burst_err[b]) fail($sformatf("burst %0d answered SLVERR", b));
 
     // the home serves the region again, and no stale copy is left in the instance
@@ -1252,7 +1328,54 @@ class chc_test_own_inflight_flip extends chc_own_test;
       cluster_read_expect(dev, addr, value, "read after a host write");
     end
     wait_quiet();
+    other_region_read(dev, code, region + 10'd1, region);
     home.print_stats();
+  endtask
+
+  // a read of another region accepted after the block is not waited for, even while its data
+  // is held up in hbm
+  task other_region_read(int dev, owner_t code, region_t local_region, region_t region);
+    own_flip_result_t result;
+    realtime started;
+    realtime ended;
+    realtime read_done = -1;
+    realtime first_read = -1;
+    int reads_before;
+    bit err;
+
+    flip(dev, local_region, code, 1'b0, result);
+    home.set_latency(60);
+    fork
+      cluster_read_expect(dev, host_line(24000), home.mem_peek(line_of(host_line(24000))),
+                          "read at the block");
+    join_none
+    home.wait_cycles(10);
+    reg_write(dev, RegIrqStatus, '1);
+    started = $realtime;
+    start_flip(dev, region, OwnerHome);
+    home.wait_cycles(4);
+    home.cfg.hbm_latency = 3000;
+    reads_before = hbm_reads[dev].size();
+    fork
+      begin
+        cluster.read_burst(dev, region_addr(local_region, 0), 16, axi_id_t'(9), err);
+        read_done = $realtime;
+      end
+    join_none
+    while (hbm_reads[dev].size() - reads_before < 16) home.wait_cycles(1);
+    first_read = hbm_reads[dev][reads_before].when;
+    home.cfg.hbm_latency = 20;
+    finish_flip(dev, region, OwnerHome, OwnerHome, 1'b0, result);
+    ended = irq_rise_after(dev, started);
+    if (ended < 0) fail("irq_o did not rise at the end of the flip");
+    else if (read_done >= 0 && read_done < ended)
+      fail("the flip waited for a read of another region accepted after the block");
+    if (first_read <= started) fail("the read of another region left before the flip started");
+    home.set_latency(4);
+    while (read_done < 0) home.wait_cycles(1);
+    if (err) fail("read of the local region answered SLVERR");
+    flip(dev, local_region, OwnerHome, 1'b0, result);
+    wait_quiet();
   endtask
 
 endclass
