@@ -26,9 +26,11 @@ TESTS = {
     "top": r"^top\.(smoke|hot_set)\.1$",
 }
 
-# the ownership unit is reached at the top level only through its flip tests
+# top-level units, each with the runs that reach its less travelled paths
 UNIT_TESTS = {
-    ("own", "top"): r"^top\.(region_flip|reset_region_owner)\.1$",
+    ("port", "top"): r"^top\.(smoke|hot_set|own_inflight_flip|own_replay_flip)\.1$",
+    ("snoop", "top"): r"^top\.(smoke\.1|hot_set\.1|own_snoops\.[12])$",
+    ("own", "top"): r"^top\.(region_flip|reset_region_owner|own_regs|own_hbm_errors|own_inflight_flip)\.1$",
 }
 
 
@@ -89,6 +91,8 @@ def main():
     parser.add_argument("--table", default=os.path.join(ROOT, "mutants", "table.tsv"))
     parser.add_argument("--enabled", default=os.path.join(ROOT, "mutants", "enabled.txt"))
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--units", help="comma-separated units to run, enabled or not")
+    parser.add_argument("--ids", help="comma-separated row ids to run, enabled or not")
     args = parser.parse_args()
 
     with open(args.enabled) as handle:
@@ -102,8 +106,12 @@ def main():
                     ident, reason = line.split(None, 1)
                     waived[ident] = reason.strip()
     rows = [row for row in load(args.table) if row["unit"] in enabled]
+    if args.units or args.ids:
+        units = set(filter(None, (args.units or "").split(",")))
+        ids = set(filter(None, (args.ids or "").split(",")))
+        rows = [row for row in load(args.table) if row["unit"] in units or row["id"] in ids]
     if not rows:
-        sys.exit("no enabled mutants")
+        sys.exit("no mutants selected")
 
     bad = 0
     with tempfile.TemporaryDirectory(prefix="chc-mutants-") as work:
