@@ -28,8 +28,6 @@ typedef struct {
   logic [ApbDataWidth-1:0] status;
   logic [ApbDataWidth-1:0] count;
   realtime walk_seen;
-  realtime ended;
-  int region_messages;
   bit step_one_seen;
 } own_flip_result_t;
 
@@ -70,7 +68,6 @@ virtual class chc_own_test extends chc_home_test;
   own_line_seen_t hbm_reads[Devices][$];
   own_line_seen_t dirty_evictions[Devices][$];
   req_msg_t region_requests[Devices][$];
-  realtime region_request_times[Devices][$];
   own_snp_seen_t snoops_seen[Devices][$];
   own_srsp_seen_t responses[Devices][$];
   realtime irq_rise[Devices][$];
@@ -115,10 +112,7 @@ virtual class chc_own_test extends chc_home_test;
       case (vif.req_msg.op)
         ReqRdShared, ReqRdOwn: line_requests[dev].push_back('{now, vif.req_msg.addr});
         ReqDirtyEvict: dirty_evictions[dev].push_back('{now, vif.req_msg.addr});
-        ReqRegionClaim, ReqRegionRelease: begin
-          region_requests[dev].push_back(vif.req_msg);
-          region_request_times[dev].push_back(now);
-        end
+        ReqRegionClaim, ReqRegionRelease: region_requests[dev].push_back(vif.req_msg);
         default: ;
       endcase
     end
@@ -272,7 +266,7 @@ virtual class chc_own_test extends chc_home_test;
     reg_write(dev, RegFlipCtrl, FlipStart | (32'(owner) << 16) | 32'(region));
   endtask
 
-  // polls a started flip to its end; a flip that must not be refused updates the model
+  // polls a started flip to its end and updates the model when the owner changes
   task finish_flip(int dev, region_t region, owner_t old_owner, owner_t owner,
                    bit refusal_expected, output own_flip_result_t result);
     logic [ApbDataWidth-1:0] status;
@@ -308,7 +302,6 @@ virtual class chc_own_test extends chc_home_test;
       end
     end while (status[0] && polls < 20000);
     result.status = status;
-    result.ended = $realtime;
     if (status[0]) begin
       fail($sformatf("instance %0d flip of region %0d never ended", dev, region));
       return;
@@ -326,7 +319,6 @@ virtual class chc_own_test extends chc_home_test;
 
     // one region message when the region enters or leaves the instance
     messages = region_requests[dev].size() - requests_before;
-    result.region_messages = messages;
     if ((old_owner == self) != (owner == self)) begin
       req_op_e op = owner == self ? ReqRegionClaim : ReqRegionRelease;
       if (messages != 1 || region_requests[dev][$].op != op ||
