@@ -19,6 +19,10 @@ module chc_link_checker
     tb_error($sformatf("link checker %0d: %s", Instance, msg));
   endfunction
 
+  function automatic bit stray_allowed();
+    return chc_home::current != null && chc_home::current.stray_rsp[Instance];
+  endfunction
+
   // credits held by each sender
   int req_credits;
   int edat_credits;
@@ -133,7 +137,9 @@ module chc_link_checker
         automatic int tag = int'(link.rsp_msg.tag);
         case (link.rsp_msg.op)
           RspGo, RspGoErr: begin
-            if (!tracker_line.exists(tag)) fail($sformatf("GO for idle tracker %0d", tag));
+            if (!tracker_line.exists(tag)) begin
+              if (!stray_allowed()) fail($sformatf("GO for idle tracker %0d", tag));
+            end
             else begin
               if (tracker_of.exists(tracker_line[tag]) && tracker_of[tracker_line[tag]] == tag)
                 tracker_of.delete(tracker_line[tag]);
@@ -141,7 +147,9 @@ module chc_link_checker
             end
           end
           RspWbAck: begin
-            if (!entry_line.exists(tag)) fail($sformatf("WbAck for idle entry %0d", tag));
+            if (!entry_line.exists(tag)) begin
+              if (!stray_allowed()) fail($sformatf("WbAck for idle entry %0d", tag));
+            end
             else begin
               if (entry_of.exists(entry_line[tag]) && entry_of[entry_line[tag]] == tag)
                 entry_of.delete(entry_line[tag]);

@@ -35,6 +35,9 @@ class chc_home;
   bit watch_host;
   line_t host_touched[$];
 
+  // GO and WbAck sent by a test on purpose to a free tracker or entry
+  bit stray_rsp[Devices];
+
   // instance resets held by the testbench
   int reset_request[Devices];
   int reset_hold[Devices];

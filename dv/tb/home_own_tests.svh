@@ -57,7 +57,9 @@ virtual class chc_own_test extends chc_home_test;
   localparam logic [ApbDataWidth-1:0] ErrRegionAck = 32'h8;
   localparam logic [ApbDataWidth-1:0] ErrReservedOp = 32'h100;
   localparam logic [ApbDataWidth-1:0] ErrUnexpRack = 32'h200;
+  localparam logic [ApbDataWidth-1:0] ErrUnexpWback = 32'h400;
   localparam logic [ApbDataWidth-1:0] ErrUnexpData = 32'h800;
+  localparam logic [ApbDataWidth-1:0] ErrUnexpGo = 32'h1000;
   localparam int CauseProtocol = 1;
   localparam int CauseHbmRead = 2;
   localparam int CauseHbmWrite = 3;
@@ -661,8 +663,19 @@ class chc_test_own_regs extends chc_own_test;
     settle();
     check_errors(dev, ErrProtocol | ErrUnexpRack | ErrUnexpData, CauseProtocol, '0,
                  "fill data for a free tracker");
+    home.stray_rsp[dev] = 1;
+    inject_rsp(dev, RspGo);
+    settle();
+    check_errors(dev, ErrProtocol | ErrUnexpRack | ErrUnexpData | ErrUnexpGo, CauseProtocol, '0,
+                 "GO for a free tracker");
+    inject_rsp(dev, RspWbAck);
+    settle();
+    home.stray_rsp[dev] = 0;
+    check_errors(dev, ErrProtocol | ErrUnexpRack | ErrUnexpData | ErrUnexpGo | ErrUnexpWback,
+                 CauseProtocol, '0, "WbAck for a free entry");
     reg_write(dev, RegErrStatus, 32'hFFFF_FFFF, 4'b0001);
-    expect_reg(dev, RegErrStatus, ErrUnexpRack | ErrUnexpData, "ERR_STATUS byte 0 cleared");
+    expect_reg(dev, RegErrStatus, ErrUnexpRack | ErrUnexpData | ErrUnexpGo | ErrUnexpWback,
+               "ERR_STATUS byte 0 cleared");
     reg_write(dev, RegErrStatus, 32'hFFFF_FFFF, 4'b0010);
     check_errors(dev, '0, CauseProtocol, '0, "ERR_STATUS cleared");
     reg_write(dev, RegIrqStatus, IrqError);
