@@ -76,6 +76,7 @@ virtual class chc_own_test extends chc_home_test;
   own_snoop_expect_t expected_srsp[Devices][int];
   int unsigned srsp_checked;
   bit irq_last[Devices];
+  realtime access_time[Devices];
   bit watching;
 
   function new(chc_home home, string name);
@@ -195,6 +196,7 @@ virtual class chc_own_test extends chc_home_test;
     end
     rdata  = vif.apb_prdata;
     slverr = vif.apb_pslverr;
+    access_time[dev] = $realtime;
     if (slverr && rdata !== '0)
       fail($sformatf("instance %0d refused offset %h with read data %h", dev, addr, rdata));
     @(negedge vif.clk_i);
@@ -500,6 +502,54 @@ class chc_test_own_regs extends chc_own_test;
     expect_reg(dev, RegErrAddrHi, 32'(addr[47:32]), what);
   endtask
 
+  // an error recorded in the cycle of the write that clears it stays set. The error is moved
+  // across the write one cycle at a time, and irq_o tells in which cycle it was recorded. The
+  // monitor sees a registered output one edge after it changes, hence the period taken off.
+  task clear_meets_error(int dev);
+    int hits = 0;
+    realtime period;
+    @(posedge home.vif[dev].clk_i);
+    period = $realtime;
+    @(posedge home.vif[dev].clk_i);
+    period = $realtime - period;
+    reg_write(dev, RegIrqEnable, IrqError);
+    for (int delay = 0; delay < 12; delay++) begin
+      realtime started;
+      realtime recorded;
+      realtime cleared;
+      logic [ApbDataWidth-1:0] status;
+      inject_rsp(dev, rsp_op_e'(3'd4));
+      settle();
+      reg_write(dev, RegIrqStatus, IrqError);
+      started = $realtime;
+      inject_rsp(dev, rsp_op_e'(3'd5));
+      home.wait_cycles(delay);
+      reg_write(dev, RegErrStatus, 32'h0000_1F0F);
+      cleared = access_time[dev];
+      settle();
+      recorded = irq_rise_after(dev, started) - period;
+      reg_read(dev, RegErrStatus, status);
+      $display("%s: error %0d cycles after the clear, ERR_STATUS %h", name,
+               int'((recorded - cleared) / period), status);
+      if (recorded < 0) begin
+        fail("a reserved RSP opcode raised no interrupt");
+      end else if (recorded >= cleared && status !== (ErrProtocol | ErrReservedOp)) begin
+        fail($sformatf("error recorded %0s the clearing write, ERR_STATUS %h",
+                       recorded == cleared ? "in the cycle of" : "after", status));
+      end else if (recorded < cleared && status !== '0) begin
+        fail($sformatf("error recorded before the clearing write, ERR_STATUS %h", status));
+      end
+      if (recorded == cleared) begin
+        hits++;
+        expect_reg(dev, RegErrFirst, CauseProtocol, "error in the cycle of a clear");
+      end
+      reg_write(dev, RegErrStatus, '1);
+    end
+    if (hits == 0) fail("no error was recorded in the cycle of a clearing write");
+    reg_write(dev, RegIrqStatus, '1);
+    reg_write(dev, RegIrqEnable, '0);
+  endtask
+
   task body();
     int dev = $urandom_range(Devices - 1);
     int other = (dev + 1 + $urandom_range(Devices - 2)) % Devices;
@@ -737,6 +787,8 @@ class chc_test_own_regs extends chc_own_test;
 
     // a start after a refused flip shows neither DONE nor ERROR while it runs
     flip(other, claimed, OwnerHome, 1'b0, result);
+
+    clear_meets_error(dev);
 
     // an instance reset returns every register to its reset value
     reg_write(dev, RegIrqEnable, '1);
