@@ -513,7 +513,7 @@ class chc_test_own_regs extends chc_own_test;
     @(posedge home.vif[dev].clk_i);
     period = $realtime - period;
     reg_write(dev, RegIrqEnable, IrqError);
-    for (int delay = 0; delay < 12; delay++) begin
+    for (int delay = 0; delay < int'(home.cfg.latency_out()) + 8; delay++) begin
       realtime started;
       realtime recorded;
       realtime cleared;
