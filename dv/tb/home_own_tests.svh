@@ -1,10 +1,10 @@
 typedef struct {
   realtime when;
-  line_t line;
+  line_t   line;
 } own_line_seen_t;
 
 typedef struct {
-  realtime when;
+  realtime  when;
   snp_msg_t msg;
 } own_snp_seen_t;
 
@@ -194,7 +194,7 @@ virtual class chc_own_test extends chc_home_test;
         fail($sformatf("instance %0d inserts a wait state at offset %h", dev, addr));
       @(posedge vif.clk_i);
     end
-    rdata  = vif.apb_prdata;
+    rdata = vif.apb_prdata;
     slverr = vif.apb_pslverr;
     access_time[dev] = $realtime;
     if (slverr && rdata !== '0)
@@ -216,8 +216,8 @@ virtual class chc_own_test extends chc_home_test;
     logic [ApbDataWidth-1:0] unused;
     bit slverr;
     apb(dev, 1'b1, addr, data, strb, unused, slverr);
-    if (slverr) fail($sformatf("instance %0d write of %h to offset %h answered PSLVERR", dev, data,
-                               addr));
+    if (slverr)
+      fail($sformatf("instance %0d write of %h to offset %h answered PSLVERR", dev, data, addr));
   endtask
 
   task expect_reg(int dev, logic [ApbAddrWidth-1:0] addr, logic [ApbDataWidth-1:0] expected,
@@ -225,8 +225,8 @@ virtual class chc_own_test extends chc_home_test;
     logic [ApbDataWidth-1:0] data;
     reg_read(dev, addr, data);
     if (data !== expected)
-      fail($sformatf("instance %0d %s: offset %h reads %h, expected %h", dev, what, addr, data,
-                     expected));
+      fail($sformatf(
+           "instance %0d %s: offset %h reads %h, expected %h", dev, what, addr, data, expected));
   endtask
 
   task expect_refused(int dev, bit write, logic [ApbAddrWidth-1:0] addr,
@@ -235,8 +235,9 @@ virtual class chc_own_test extends chc_home_test;
     bit slverr;
     apb(dev, write, addr, wdata, strb, data, slverr);
     if (!slverr)
-      fail($sformatf("instance %0d %s: %s of offset %h not refused", dev, what,
-                     write ? "write" : "read", addr));
+      fail($sformatf(
+           "instance %0d %s: %s of offset %h not refused", dev, what, write ? "write" : "read", addr
+           ));
   endtask
 
   task read_owner(int dev, region_t region, output owner_t owner);
@@ -244,16 +245,22 @@ virtual class chc_own_test extends chc_home_test;
     reg_read(dev, RegOwner + 12'(4 * (region >> 3)), data);
     owner = data[4*(region%8)+:3];
     for (int j = 0; j < 8; j++)
-      if (data[4*j+3]) fail($sformatf("instance %0d owner word %0d has bit %0d set", dev, region >> 3,
-                                      4 * j + 3));
+      if (data[4*j+3])
+        fail($sformatf("instance %0d owner word %0d has bit %0d set", dev, region >> 3, 4 * j + 3));
   endtask
 
   task expect_owner(int dev, region_t region, owner_t expected, string what);
     owner_t owner;
     read_owner(dev, region, owner);
     if (owner !== expected)
-      fail($sformatf("instance %0d %s: region %0d reads owner %0d, expected %0d", dev, what, region,
-                     owner, expected));
+      fail($sformatf(
+           "instance %0d %s: region %0d reads owner %0d, expected %0d",
+           dev,
+           what,
+           region,
+           owner,
+           expected
+           ));
   endtask
 
   // flips
@@ -271,8 +278,8 @@ virtual class chc_own_test extends chc_home_test;
   endtask
 
   // polls a started flip to its end and updates the model when the owner changes
-  task finish_flip(int dev, region_t region, owner_t old_owner, owner_t owner,
-                   bit refusal_expected, output own_flip_result_t result);
+  task finish_flip(int dev, region_t region, owner_t old_owner, owner_t owner, bit refusal_expected,
+                   output own_flip_result_t result);
     logic [ApbDataWidth-1:0] status;
     int last_step = 0;
     int polls = 0;
@@ -314,8 +321,12 @@ virtual class chc_own_test extends chc_home_test;
     reg_read(dev, RegFlipCount, result.count);
 
     if (refusal_expected && status[2:1] != 2'b10)
-      fail($sformatf("instance %0d flip of region %0d ended with status %h, expected a refusal",
-                     dev, region, status));
+      fail($sformatf(
+           "instance %0d flip of region %0d ended with status %h, expected a refusal",
+           dev,
+           region,
+           status
+           ));
     else if (!refusal_expected && status[2:1] != 2'b01)
       fail($sformatf("instance %0d flip of region %0d ended with status %h", dev, region, status));
     if (status[2:1] == 2'b01) home.instance_owner_changed(dev, region, owner);
@@ -327,11 +338,22 @@ virtual class chc_own_test extends chc_home_test;
       req_op_e op = owner == self ? ReqRegionClaim : ReqRegionRelease;
       if (messages != 1 || region_requests[dev][$].op != op ||
           region_requests[dev][$].addr != line_t'(region) || region_requests[dev][$].tag != '0)
-        fail($sformatf("instance %0d flip of region %0d sent %0d region messages, expected one %s",
-                       dev, region, messages, op.name()));
+        fail($sformatf(
+             "instance %0d flip of region %0d sent %0d region messages, expected one %s",
+             dev,
+             region,
+             messages,
+             op.name()
+             ));
     end else if (messages != 0) begin
-      fail($sformatf("instance %0d flip of region %0d from %0d to %0d sent %0d region messages", dev,
-                     region, old_owner, owner, messages));
+      fail($sformatf(
+           "instance %0d flip of region %0d from %0d to %0d sent %0d region messages",
+           dev,
+           region,
+           old_owner,
+           owner,
+           messages
+           ));
     end
   endtask
 
@@ -353,14 +375,19 @@ virtual class chc_own_test extends chc_home_test;
     for (int i = 0; i < line_requests[dev].size(); i++) begin
       own_line_seen_t seen = line_requests[dev][i];
       if (seen.when > from && seen.when < to && mem_line_region(seen.line) == region)
-        fail($sformatf("%s: instance %0d requests line %h after the drain of its flip", what, dev,
-                       seen.line));
+        fail($sformatf(
+             "%s: instance %0d requests line %h after the drain of its flip", what, dev, seen.line
+             ));
     end
     for (int i = 0; i < hbm_reads[dev].size(); i++) begin
       own_line_seen_t seen = hbm_reads[dev][i];
       if (seen.when > from && seen.when < to && mem_line_region(seen.line) == region)
-        fail($sformatf("%s: instance %0d reads line %h from hbm after the drain of its flip", what,
-                       dev, seen.line));
+        fail($sformatf(
+             "%s: instance %0d reads line %h from hbm after the drain of its flip",
+             what,
+             dev,
+             seen.line
+             ));
     end
   endfunction
 
@@ -370,7 +397,8 @@ virtual class chc_own_test extends chc_home_test;
 
   // the first irq_o rise after a time
   function realtime irq_rise_after(int dev, realtime from);
-    for (int i = 0; i < irq_rise[dev].size(); i++) if (irq_rise[dev][i] > from) return irq_rise[dev][i];
+    for (int i = 0; i < irq_rise[dev].size(); i++)
+    if (irq_rise[dev][i] > from) return irq_rise[dev][i];
     return -1;
   endfunction
 
@@ -390,7 +418,8 @@ virtual class chc_own_test extends chc_home_test;
 
   task wait_snoops(int dev, int limit = 5000);
     int waited = 0;
-    while ((expected_srsp[dev].num() != 0 || home.link[dev].snoops.num() != 0) && waited < limit) begin
+    while ((expected_srsp[dev].num() != 0 || home.link[dev].snoops.num() != 0) &&
+           waited < limit) begin
       home.wait_cycles(1);
       waited++;
     end
@@ -400,7 +429,7 @@ virtual class chc_own_test extends chc_home_test;
 
   // snoops to one line are answered in the order in which they arrived
   function void check_snoop_order(int dev);
-    int arrived[line_t][$];
+    int arrived [line_t][$];
     int answered[line_t][$];
     for (int i = 0; i < snoops_seen[dev].size(); i++)
     if (snoops_seen[dev][i].msg.op != 2'd3)
@@ -410,15 +439,26 @@ virtual class chc_own_test extends chc_home_test;
       answered[responses[dev][i].line].push_back(int'(responses[dev][i].msg.tag));
     foreach (arrived[line]) begin
       if (!answered.exists(line) || answered[line].size() != arrived[line].size()) begin
-        fail($sformatf("instance %0d: %0d snoops to line %h but %0d responses", dev,
-                       arrived[line].size(), line, answered.exists(line) ? answered[line].size() : 0
+        fail($sformatf(
+             "instance %0d: %0d snoops to line %h but %0d responses",
+             dev,
+             arrived[line].size(),
+             line,
+             answered.exists(
+                 line
+             ) ? answered[line].size() : 0
              ));
         continue;
       end
       for (int k = 0; k < arrived[line].size(); k++)
       if (arrived[line][k] != answered[line][k])
-        fail($sformatf("instance %0d: snoops to line %h answered out of order (tag %0d before %0d)",
-                       dev, line, answered[line][k], arrived[line][k]));
+        fail($sformatf(
+             "instance %0d: snoops to line %h answered out of order (tag %0d before %0d)",
+             dev,
+             line,
+             answered[line][k],
+             arrived[line][k]
+             ));
     end
   endfunction
 
@@ -434,8 +474,14 @@ virtual class chc_own_test extends chc_home_test;
     data_t data;
     cluster_read(inst, addr, data);
     if (data !== expected)
-      fail($sformatf("%s: instance %0d read of %h returned %h, expected %h", what, inst, addr,
-                     data[63:0], expected[63:0]));
+      fail($sformatf(
+           "%s: instance %0d read of %h returned %h, expected %h",
+           what,
+           inst,
+           addr,
+           data[63:0],
+           expected[63:0]
+           ));
   endtask
 
 endclass
@@ -472,13 +518,13 @@ class chc_test_own_regs extends chc_own_test;
   // irq_o at the falling edge after a transfer, and one cycle later
   task expect_irq(int dev, bit now, bit next, string what);
     if (home.vif[dev].irq !== now)
-      fail($sformatf("instance %0d %s: irq_o is %b right after the write", dev, what,
-                     home.vif[dev].irq));
+      fail($sformatf(
+           "instance %0d %s: irq_o is %b right after the write", dev, what, home.vif[dev].irq));
     home.wait_cycles(1);
     @(negedge home.vif[dev].clk_i);
     if (home.vif[dev].irq !== next)
-      fail($sformatf("instance %0d %s: irq_o is %b a cycle after the write", dev, what,
-                     home.vif[dev].irq));
+      fail($sformatf(
+           "instance %0d %s: irq_o is %b a cycle after the write", dev, what, home.vif[dev].irq));
   endtask
 
   task settle();
@@ -494,8 +540,7 @@ class chc_test_own_regs extends chc_own_test;
     void'(home.link[dev].queue_rsp(msg, '0, 1'b0, home.cycle()));
   endtask
 
-  task check_errors(int dev, logic [ApbDataWidth-1:0] status, int cause, addr_t addr,
-                    string what);
+  task check_errors(int dev, logic [ApbDataWidth-1:0] status, int cause, addr_t addr, string what);
     expect_reg(dev, RegErrStatus, status, what);
     expect_reg(dev, RegErrFirst, 32'(cause), what);
     expect_reg(dev, RegErrAddrLo, addr[31:0], what);
@@ -534,8 +579,11 @@ class chc_test_own_regs extends chc_own_test;
       if (recorded < 0) begin
         fail("a reserved RSP opcode raised no interrupt");
       end else if (recorded >= cleared && status !== (ErrProtocol | ErrReservedOp)) begin
-        fail($sformatf("error recorded %0s the clearing write, ERR_STATUS %h",
-                       recorded == cleared ? "in the cycle of" : "after", status));
+        fail($sformatf(
+             "error recorded %0s the clearing write, ERR_STATUS %h",
+             recorded == cleared ? "in the cycle of" : "after",
+             status
+             ));
       end else if (recorded < cleared && status !== '0) begin
         fail($sformatf("error recorded before the clearing write, ERR_STATUS %h", status));
       end
@@ -594,8 +642,8 @@ class chc_test_own_regs extends chc_own_test;
     data_t data;
     bit slverr;
 
-    $display("%s: instance %0d, other instance %0d, regions %0d to %0d", name, dev, other,
-             claimed, after_reset);
+    $display("%s: instance %0d, other instance %0d, regions %0d to %0d", name, dev, other, claimed,
+             after_reset);
     start_watch();
     for (int inst = 0; inst < Devices; inst++) check_reset_values(inst, "reset value");
 
@@ -693,8 +741,11 @@ class chc_test_own_regs extends chc_own_test;
     settle();
     if (responses[dev].size() != responses_before) fail("reserved SNP opcode was answered");
     if (home.link[dev].snp_credits != int'(home.cfg.snp_credits))
-      fail($sformatf("home holds %0d SNP credits after a reserved snoop, expected %0d",
-                     home.link[dev].snp_credits, home.cfg.snp_credits));
+      fail($sformatf(
+           "home holds %0d SNP credits after a reserved snoop, expected %0d",
+           home.link[dev].snp_credits,
+           home.cfg.snp_credits
+           ));
     expect_reg(dev, RegIrqStatus, IrqError, "error whose status bit is already set");
     check_errors(dev, ErrProtocol | ErrReservedOp, CauseProtocol, '0, "reserved SNP opcode");
     reg_write(dev, RegIrqStatus, IrqError);
@@ -732,9 +783,9 @@ class chc_test_own_regs extends chc_own_test;
     reg_write(dev, RegIrqEnable, '0);
 
     // the instance still works after the dropped messages
-    for (int i = 0; i < 8; i++) cluster_read_expect(dev, host_line(8200 + i),
-                                                    home.mem_peek(line_of(host_line(8200 + i))),
-                                                    "read after dropped messages");
+    for (int i = 0; i < 8; i++)
+      cluster_read_expect(dev, host_line(8200 + i), home.mem_peek(line_of(host_line(8200 + i))),
+                          "read after dropped messages");
 
     // lines written back and invalidated by a flip that keeps the owner
     for (int i = 0; i < 5; i++) begin
@@ -773,8 +824,8 @@ class chc_test_own_regs extends chc_own_test;
     // a later error is not first until ERR_STATUS[3:0] is clear
     inject_rsp(other, rsp_op_e'(3'd6));
     settle();
-    check_errors(other, ErrRegionAck | ErrProtocol | ErrReservedOp, CauseRegionAck,
-                 region_base(claimed), "protocol error after a refused claim");
+    check_errors(other, ErrRegionAck | ErrProtocol | ErrReservedOp, CauseRegionAck, region_base(
+                 claimed), "protocol error after a refused claim");
     reg_write(other, RegErrStatus, 32'h0000_000F);
     inject_rsp(other, rsp_op_e'(3'd7));
     settle();
@@ -814,9 +865,8 @@ class chc_test_own_regs extends chc_own_test;
     finish_flip(dev, after_reset, OwnerHome, code, 1'b0, result);
     if (!result.step_one_seen) fail("the flip after reset never waited for the init walk");
     if (home.owner_of_region(after_reset) != dev) fail("claim after reset not recorded");
-    cluster_read_expect(dev, region_addr(after_reset, 7),
-                        home.mem_peek(line_of(region_addr(after_reset, 7))),
-                        "owner read after the claim");
+    cluster_read_expect(dev, region_addr(after_reset, 7), home.mem_peek(
+                        line_of(region_addr(after_reset, 7))), "owner read after the claim");
     wait_quiet();
     home.print_stats();
   endtask
@@ -842,17 +892,28 @@ class chc_test_own_snoops extends chc_own_test;
       count++;
       with_data = dirty[seen.line] && op != SnpInv;
       case (op)
-        SnpData: expected = SrspRspS;
+        SnpData:  expected = SrspRspS;
         SnpProbe: expected = SrspRspV;
-        default: expected = SrspRspI;
+        default:  expected = SrspRspI;
       endcase
       if (seen.op != op || seen.msg.op != expected || seen.msg.has_data != with_data)
-        fail($sformatf("%s of line %h answered %s with data flag %0d, expected %s and %0d",
-                       seen.op.name(), seen.line, seen.msg.op.name(), seen.msg.has_data,
-                       expected.name(), with_data));
+        fail($sformatf(
+             "%s of line %h answered %s with data flag %0d, expected %s and %0d",
+             seen.op.name(),
+             seen.line,
+             seen.msg.op.name(),
+             seen.msg.has_data,
+             expected.name(),
+             with_data
+             ));
       else if (with_data && seen.msg.data !== values[seen.line])
-        fail($sformatf("%s of line %h answered with %h, expected %h", seen.op.name(), seen.line,
-                       seen.msg.data[63:0], values[seen.line][63:0]));
+        fail($sformatf(
+             "%s of line %h answered with %h, expected %h",
+             seen.op.name(),
+             seen.line,
+             seen.msg.data[63:0],
+             values[seen.line][63:0]
+             ));
     end
     if (count != dirty.num())
       fail($sformatf("%0d responses to %s of %0d lines", count, op.name(), dirty.num()));
@@ -936,8 +997,8 @@ class chc_test_own_snoops extends chc_own_test;
     join
     wait_quiet();
     check_host_round(dev, first, SnpInv, dirty, values);
-    foreach (lines[k]) cluster_read_expect(dev, lines[k], values[line_of(lines[k])],
-                                           "read after host writes");
+    foreach (lines[k])
+      cluster_read_expect(dev, lines[k], values[line_of(lines[k])], "read after host writes");
 
     // a local region and one that the instance sees as another's
     flip(dev, local_region, code, 1'b0, result);
@@ -959,7 +1020,7 @@ class chc_test_own_snoops extends chc_own_test;
       for (int k = 0; k < 4; k++) begin
         line_t local_line = line_of(local_lines[k]);
         line_t foreign_line = line_of(region_addr(foreign_region, k * 3));
-        line_t held = line_of(lines[round * 4 + k]);
+        line_t held = line_of(lines[round*4+k]);
         inject_snoop(dev, snp_op_e'((k + round) % 3), local_line, SrspRspI, 1'b0, '0);
         inject_snoop(dev, SnpProbe, held, SrspRspV, 1'b1, values[held]);
         inject_snoop(dev, snp_op_e'((k + round + 1) % 3), foreign_line, SrspRspI, 1'b0, '0);
@@ -978,8 +1039,11 @@ class chc_test_own_snoops extends chc_own_test;
       home.wait_cycles(int'(home.cfg.credit_delay) + 20);
     end
     if (home.snoop_latencies.size() != 4 || home.max_snoop_latency() > 12)
-      fail($sformatf("%0d lone snoops answered within %0d cycles", home.snoop_latencies.size(),
-                     home.max_snoop_latency()));
+      fail($sformatf(
+           "%0d lone snoops answered within %0d cycles",
+           home.snoop_latencies.size(),
+           home.max_snoop_latency()
+           ));
     foreach (local_lines[k])
       cluster_read_expect(dev, local_lines[k], local_values[k], "local line after snoops");
     check_snoop_order(dev);
@@ -1019,7 +1083,9 @@ class chc_test_own_snoops extends chc_own_test;
         cluster_read_expect(dev, addr, home.mem_peek(line_of(addr)), "read without credits");
       join_none
     end
-    while (home.req_credits_held_by(dev) != 0 && waited < 2000) begin
+    while (home.req_credits_held_by(
+        dev
+    ) != 0 && waited < 2000) begin
       home.wait_cycles(1);
       waited++;
     end
@@ -1038,8 +1104,8 @@ class chc_test_own_snoops extends chc_own_test;
       foreach (held[k]) begin
         inject_snoop(dev, SnpProbe, held[k], SrspRspV, 1'b1, values[held[k]]);
         if (k % 4 == round)
-          inject_snoop(dev, snp_op_e'(k % 3), line_of(local_lines[k % local_lines.size()]),
-                       SrspRspI, 1'b0, '0);
+          inject_snoop(dev, snp_op_e'(k % 3), line_of(local_lines[k%local_lines.size()]), SrspRspI,
+                       1'b0, '0);
       end
       wait_snoops(dev);
     end
@@ -1048,8 +1114,11 @@ class chc_test_own_snoops extends chc_own_test;
     home.hold_req_credits(dev, 0);
     wait_quiet();
     if (dirty_evictions[dev].size() - evictions_before != 3 * Banks)
-      fail($sformatf("%0d dirty evictions left the table after the probes, expected %0d",
-                     dirty_evictions[dev].size() - evictions_before, 3 * Banks));
+      fail($sformatf(
+           "%0d dirty evictions left the table after the probes, expected %0d",
+           dirty_evictions[dev].size() - evictions_before,
+           3 * Banks
+           ));
     check_snoop_order(dev);
     $display("%s: %0d responses checked after the table probes", name, srsp_checked);
   endtask
@@ -1069,8 +1138,7 @@ class chc_test_own_hbm_errors extends chc_own_test;
       fail($sformatf("instance %0d %s: irq_o is %b", dev, what, home.vif[dev].irq));
   endtask
 
-  task check_first(int dev, logic [ApbDataWidth-1:0] status, int cause, addr_t addr,
-                   string what);
+  task check_first(int dev, logic [ApbDataWidth-1:0] status, int cause, addr_t addr, string what);
     expect_reg(dev, RegErrStatus, status, what);
     expect_reg(dev, RegErrFirst, 32'(cause), what);
     expect_reg(dev, RegErrAddrLo, addr[31:0], what);
@@ -1100,8 +1168,13 @@ class chc_test_own_hbm_errors extends chc_own_test;
       end
     join
     if (refused != requests)
-      fail($sformatf("%0d of %0d requests to %h answered SLVERR after an hbm %s", refused,
-                     requests, addr, resp.name()));
+      fail($sformatf(
+           "%0d of %0d requests to %h answered SLVERR after an hbm %s",
+           refused,
+           requests,
+           addr,
+           resp.name()
+           ));
   endtask
 
   task body();
@@ -1256,9 +1329,11 @@ class chc_test_own_replay_flip extends chc_own_test;
     end
     home.wait_cycles(40);
     for (int i = 0; i < line_requests[dev].size(); i++)
-    if (mem_line_region(line_requests[dev][i].line) == int'(region))
-      fail($sformatf("line %h of the region requested while every tracker was busy",
-                     line_requests[dev][i].line));
+      if (mem_line_region(line_requests[dev][i].line) == int'(region))
+        fail($sformatf(
+             "line %h of the region requested while every tracker was busy",
+             line_requests[dev][i].line
+             ));
 
     // the flip waits for them, then writes back and invalidates their lines
     started = $realtime;
@@ -1269,8 +1344,8 @@ class chc_test_own_replay_flip extends chc_own_test;
     if (ended < 0) fail("irq_o did not rise at the end of the flip");
     else check_quiet_region(dev, region, result.walk_seen, ended, name);
     foreach (held_done[k])
-    if (held_done[k] < 0 || held_done[k] > ended)
-      fail($sformatf("request %0d to %h not answered when the flip ended", k, held[k]));
+      if (held_done[k] < 0 || held_done[k] > ended)
+        fail($sformatf("request %0d to %h not answered when the flip ended", k, held[k]));
     if (result.count !== 32'h0008_0008)
       fail($sformatf("FLIP_COUNT %h after 8 clean and 8 dirty lines", result.count));
     home.set_latency(4);
@@ -1280,8 +1355,11 @@ class chc_test_own_replay_flip extends chc_own_test;
     waited = hbm_reads[dev].size();
     foreach (held[k]) cluster_read_expect(dev, held[k], held_values[k], "read after the claim");
     if (hbm_reads[dev].size() - waited != held.size())
-      fail($sformatf("%0d hbm reads for %0d lines of the claimed region",
-                     hbm_reads[dev].size() - waited, held.size()));
+      fail($sformatf(
+           "%0d hbm reads for %0d lines of the claimed region",
+           hbm_reads[dev].size() - waited,
+           held.size()
+           ));
     flip(dev, region, OwnerHome, 1'b0, result);
     wait_quiet();
     home.print_stats();
@@ -1362,8 +1440,11 @@ class chc_test_own_inflight_flip extends chc_own_test;
     // every clean line read from hbm before the walk is invalidated by it
     for (int i = 0; i < hbm_reads[dev].size(); i++) begin
       own_line_seen_t seen = hbm_reads[dev][i];
-      if (seen.when > claimed && seen.when < result.walk_seen &&
-          mem_line_region(seen.line) == int'(region) && !dirty_line.exists(seen.line))
+      if (seen.when > claimed && seen.when < result.walk_seen && mem_line_region(
+              seen.line
+          ) == int'(region) && !dirty_line.exists(
+              seen.line
+          ))
         clean_cached[seen.line] = 1;
     end
     $display("%s: flip from %0t, walk seen at %0t, end at %0t, last hbm read at %0t", name,
@@ -1371,8 +1452,11 @@ class chc_test_own_inflight_flip extends chc_own_test;
     $display("%s: %0d clean lines read before the walk, %0d bursts done at the end", name,
              clean_cached.num(), bursts_done);
     if (result.count !== {16'(clean_cached.num()), 16'd12})
-      fail($sformatf("FLIP_COUNT %h, expected %0d invalidated and 12 written back", result.count,
-                     clean_cached.num()));
+      fail($sformatf(
+           "FLIP_COUNT %h, expected %0d invalidated and 12 written back",
+           result.count,
+           clean_cached.num()
+           ));
     while (bursts_done < 4) home.wait_cycles(1);
     foreach (burst_err[b]) if (burst_err[b]) fail($sformatf("burst %0d answered SLVERR", b));
 
