@@ -89,7 +89,8 @@ Findings
      - high
      - The drain step waits until the read slots and write bursts that were busy at the block have
        their responses and the trackers of the region have retired.
-     - Flip test with reads to the region held in the replay queue (planned).
+     - Top-level run ``top.own_replay_flip`` starts a flip while reads and writes of the region
+       wait for a tracker, with every tracker busy.
    * - DR-9
      - A flip of region R from the home to instance 0 flushes only instance 0. The host agent still
        holds a line of R in M, and instance 0 then reads stale data from HBM.
