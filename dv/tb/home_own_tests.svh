@@ -263,6 +263,22 @@ virtual class chc_own_test extends chc_home_test;
            ));
   endtask
 
+  // a slower home for a while, then the configured one again
+
+  int unsigned saved_latency;
+  int unsigned saved_round_trip;
+
+  function void slow_home(int unsigned cycles);
+    saved_latency = home.cfg.latency;
+    saved_round_trip = home.cfg.round_trip;
+    home.set_latency(cycles);
+  endfunction
+
+  function void restore_home();
+    home.cfg.latency = saved_latency;
+    home.cfg.round_trip = saved_round_trip;
+  endfunction
+
   // flips
 
   function addr_t region_base(region_t region);
@@ -1189,12 +1205,14 @@ class chc_test_own_hbm_errors extends chc_own_test;
     line_t lost[$];
     own_flip_result_t result;
     logic [ApbDataWidth-1:0] first_addr;
+    int unsigned hbm_latency;
 
     $display("%s: instance %0d, region %0d", name, dev, region);
     start_watch();
     flip(dev, region, code, 1'b0, result);
     reg_write(dev, RegIrqStatus, '1);
     reg_write(dev, RegIrqEnable, IrqError);
+    hbm_latency = home.cfg.hbm_latency;
     home.cfg.hbm_latency = 60;
     for (int k = 0; k < 3; k++) begin
       failing.push_back(region_addr(region, 40 + k * 41));
@@ -1216,7 +1234,7 @@ class chc_test_own_hbm_errors extends chc_own_test;
 
     // the lines are read again, with no trace of the refused writes
     foreach (failing[k]) cluster_read_expect(dev, failing[k], old_values[k], "read after an error");
-    home.cfg.hbm_latency = 20;
+    home.cfg.hbm_latency = hbm_latency;
 
     // dirty lines written back by a release, two of them refused by hbm
     for (int k = 0; k < 4; k++) begin
@@ -1290,7 +1308,7 @@ class chc_test_own_replay_flip extends chc_own_test;
     $display("%s: instance %0d, region %0d", name, dev, region);
     start_watch();
     reg_write(dev, RegIrqEnable, IrqFlipDone);
-    home.set_latency(150);
+    slow_home(150);
 
     // every tracker waits on the home
     requests_before = line_requests[dev].size();
@@ -1348,7 +1366,7 @@ class chc_test_own_replay_flip extends chc_own_test;
         fail($sformatf("request %0d to %h not answered when the flip ended", k, held[k]));
     if (result.count !== 32'h0008_0008)
       fail($sformatf("FLIP_COUNT %h after 8 clean and 8 dirty lines", result.count));
-    home.set_latency(4);
+    restore_home();
     while (host_done < Trackers) home.wait_cycles(1);
 
     // the region is now read from hbm
@@ -1482,10 +1500,11 @@ class chc_test_own_inflight_flip extends chc_own_test;
     realtime read_done = -1;
     realtime first_read = -1;
     int reads_before;
+    int unsigned hbm_latency;
     bit err;
 
     flip(dev, local_region, code, 1'b0, result);
-    home.set_latency(60);
+    slow_home(60);
     fork
       cluster_read_expect(dev, host_line(24000), home.mem_peek(line_of(host_line(24000))),
                           "read at the block");
@@ -1495,6 +1514,7 @@ class chc_test_own_inflight_flip extends chc_own_test;
     started = $realtime;
     start_flip(dev, region, OwnerHome);
     home.wait_cycles(4);
+    hbm_latency = home.cfg.hbm_latency;
     home.cfg.hbm_latency = 3000;
     reads_before = hbm_reads[dev].size();
     fork
@@ -1505,14 +1525,14 @@ class chc_test_own_inflight_flip extends chc_own_test;
     join_none
     while (hbm_reads[dev].size() - reads_before < 16) home.wait_cycles(1);
     first_read = hbm_reads[dev][reads_before].when;
-    home.cfg.hbm_latency = 20;
+    home.cfg.hbm_latency = hbm_latency;
     finish_flip(dev, region, OwnerHome, OwnerHome, 1'b0, result);
     ended = irq_rise_after(dev, started);
     if (ended < 0) fail("irq_o did not rise at the end of the flip");
     else if (read_done >= 0 && read_done < ended)
       fail("the flip waited for a read of another region accepted after the block");
     if (first_read <= started) fail("the read of another region left before the flip started");
-    home.set_latency(4);
+    restore_home();
     while (read_done < 0) home.wait_cycles(1);
     if (err) fail("read of the local region answered SLVERR");
     flip(dev, local_region, OwnerHome, 1'b0, result);
