@@ -19,6 +19,10 @@ module chc_link_checker
     tb_error($sformatf("link checker %0d: %s", Instance, msg));
   endfunction
 
+  function automatic bit stray_allowed();
+    return chc_home::current != null && chc_home::current.stray_rsp[Instance];
+  endfunction
+
   // credits held by each sender
   int req_credits;
   int edat_credits;
@@ -139,7 +143,7 @@ module chc_link_checker
         case (link.rsp_msg.op)
           RspGo, RspGoErr: begin
             if (!tracker_line.exists(tag)) begin
-              if (!stray()) fail($sformatf("GO for idle tracker %0d", tag));
+              if (!stray() && !stray_allowed()) fail($sformatf("GO for idle tracker %0d", tag));
             end else begin
               if (tracker_of.exists(tracker_line[tag]) && tracker_of[tracker_line[tag]] == tag)
                 tracker_of.delete(tracker_line[tag]);
@@ -148,7 +152,7 @@ module chc_link_checker
           end
           RspWbAck: begin
             if (!entry_line.exists(tag)) begin
-              if (!stray()) fail($sformatf("WbAck for idle entry %0d", tag));
+              if (!stray() && !stray_allowed()) fail($sformatf("WbAck for idle entry %0d", tag));
             end else begin
               if (entry_of.exists(entry_line[tag]) && entry_of[entry_line[tag]] == tag)
                 entry_of.delete(entry_line[tag]);

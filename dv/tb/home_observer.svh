@@ -67,4 +67,10 @@ virtual class chc_cluster_api;
   // percent of cycles with RREADY high
   pure virtual function void set_r_ready(int inst, int unsigned pct);
 
+  // full-line INCR read, with every response checked by the scoreboard
+  pure virtual task read_burst(int inst, addr_t addr, int unsigned beats, axi_id_t id,
+                               output bit err);
+
+  pure virtual function void set_ready(int inst, int unsigned r_ready_pct, int unsigned b_ready_pct);
+
 endclass
