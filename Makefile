@@ -13,7 +13,7 @@ MACRO_FILES := $(addprefix rtl/,$(shell cat rtl/chc_macro_models.f))
 # shipped builds: the product and the layout size
 BUILD_SETS := 256 16
 
-.PHONY: all lint elab test clean
+.PHONY: all lint elab test formal clean
 
 all: lint test elab
 
@@ -43,6 +43,12 @@ test:
 	python3 dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' \
 	  --random-init-suites top:chc_dcc,bank:chc_bank,trk:chc_mshr --list dv/regress.txt --known dv/known_failures.txt \
 	  --jobs $(JOBS) --out $(BUILD)/test $(if $(ONLY),--only '$(ONLY)')
+
+# proofs of the trackers and the ordering table at eight entries
+FORMAL_JOBS ?= 4
+
+formal: | $(BUILD)
+	formal/run.sh $(BUILD)/formal $(FORMAL_JOBS)
 
 clean:
 	rm -rf $(BUILD)
