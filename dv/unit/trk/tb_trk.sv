@@ -82,9 +82,42 @@ module tb_trk;
     return 1'b1;
   endfunction
 
+  // a tracker whose line is in the table waits on that entry
+  function automatic logic waits_while_in_table();
+    for (int t = 0; t < Trackers; t++) begin
+      for (int e = 0; e < TableEntries; e++) begin
+        if (u_mshr.valid_q[t] && u_wbt.valid_q[e] && (u_wbt.line_q[e] == u_mshr.line_q[t]) &&
+            !(u_mshr.wait_valid_q[t] && (int'(u_mshr.wait_idx_q[t]) == e))) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // no request leaves while its line is in the table
+  function automatic logic requests_clear_of_table();
+    for (int e = 0; e < TableEntries; e++) begin
+      if (u_wbt.valid_q[e] &&
+          ((bus.trk_req_valid && (bus.trk_req.addr == u_wbt.line_q[e])) ||
+           (bus.hbm_rd_valid && (bus.hbm_rd.line == u_wbt.line_q[e])))) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   WaitOnLiveEntry :
   assert property (@(posedge clk) disable iff (!bus.rst_ni) waits_on_live_entries())
   else $error("a tracker waits on a table entry that does not hold its line");
+
+  WaitWhileInTable :
+  assert property (@(posedge clk) disable iff (!bus.rst_ni) waits_while_in_table())
+  else $error("a tracker whose line is in the table does not wait on that entry");
+
+  RequestAfterWriteback :
+  assert property (@(posedge clk) disable iff (!bus.rst_ni) requests_clear_of_table())
+  else $error("a request leaves while its line is in the table");
 
   initial begin
     trk_env env;

@@ -9,6 +9,9 @@
 ../../../rtl/macro_models/fakeregfile_32x46.v
 ../../../rtl/macro_models/fakeregfile_64x64.v
 ../../../rtl/macro_models/fakeregfile_128x64.v
+../../../formal/chc_mshr_check.sv
+../../../formal/chc_wbt_check.sv
 trk_if.sv
 trk_tb_pkg.sv
 tb_trk.sv
+trk_bind.sv

@@ -1,0 +1,61 @@
+bind chc_mshr chc_mshr_check #(
+    .Entries    (Entries),
+    .WaitEntries(WaitEntries)
+) u_check (
+    .clk_i,
+    .rst_ni,
+    .search_i,
+    .match_o,
+    .spare_o,
+    .update_i,
+    .fill_o,
+    .fill_take_i,
+    .fbuf_rd_i,
+    .fbuf_rdata_o,
+    .wbt_retire_i,
+    .req_valid_o,
+    .req_o,
+    .req_ready_i,
+    .rsp_valid_i,
+    .rsp_i,
+    .fdat_valid_i,
+    .fdat_i,
+    .hbm_rd_valid_o,
+    .hbm_rd_o,
+    .hbm_rd_ready_i,
+    .hbm_rdata_valid_i,
+    .hbm_rdata_i,
+    .hbm_rdata_ready_o,
+    .err_go_o,
+    .err_data_o,
+    .busy_count_o,
+    .wait_valid_q,
+    .wait_idx_q
+);
+
+bind chc_wbt chc_wbt_check #(
+    .Entries(Entries)
+) u_check (
+    .clk_i,
+    .rst_ni,
+    .search_i,
+    .match_o,
+    .spare_o,
+    .update_i,
+    .victim_i,
+    .victim_busy_o,
+    .retire_o,
+    .snp_rd_valid_i,
+    .req_valid_o,
+    .req_o,
+    .edat_o,
+    .req_ready_i,
+    .wback_valid_i,
+    .wback_idx_i,
+    .hbm_wr_valid_o,
+    .hbm_wr_o,
+    .hbm_wr_ready_i,
+    .hbm_wr_done_valid_i,
+    .hbm_wr_done_i,
+    .busy_count_o
+);
