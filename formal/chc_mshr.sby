@@ -37,12 +37,12 @@ prep -top chc_mshr_formal
 select -set lines t:$check r:FLAVOR=assert %i n:*ProveOneTrackerPerLine %i
 select -set order t:$check r:FLAVOR=assert %i n:*ProveRequestAfterWriteback n:*ProveReqNotWaiting n:*ProveHbmRdNotWaiting n:*ProveWaitBeforeIssue %u %u %u %i
 select -set once t:$check r:FLAVOR=assert %i n:*ProveReqNamesReadyTracker n:*ProveHbmReadNamesReadyTracker n:*ProveExpectedResponsesTaken n:*ProveHbmDataTaken n:*ProveSingleFillOffer n:*ProveFillOfferReady %u %u %u %u %u %i
-select -set wait t:$check r:FLAVOR=assert %i n:*ProveWaitMatchesModel n:*ProveWaitOnLiveEntry n:*ProveWaitReleasedOnRetire %u %u %i
+select -set wait t:$check r:FLAVOR=assert %i n:*ProvePairWaitMatchesModel n:*ProvePairWaitOnLiveEntry n:*ProveWaitReleasedOnRetire %u %u %i
 select -set wait_table t:$check r:FLAVOR=assert %i n:*ProvePairWaitWhileInTable n:*ProvePairTableLines %u %i
 select -set progress t:$check r:FLAVOR=assert %i n:*ProveIssueProgressBound %i
 
 # array forms that the pair proofs cover, assumed only
-select -set by_pair t:$check r:FLAVOR=assert %i n:*ProveWaitWhileInTable n:*LemmaTableLines %u %i
+select -set by_pair t:$check r:FLAVOR=assert %i n:*ProveWaitMatchesModel n:*ProveWaitOnLiveEntry n:*ProveWaitWhileInTable n:*LemmaTableLines %u %u %u %i
 
 # supporting lemmas
 select -set lemma_pool t:$check r:FLAVOR=assert %i n:*ProveSpareNotInUse n:*ProvePoolPartition n:*ProveSparesDistinct n:*ProveSpareNotFree n:*ProveAllocNamesFreeTracker %u %u %u %u %i

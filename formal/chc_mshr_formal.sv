@@ -388,6 +388,9 @@ module chc_mshr_formal
       ProvePairTableLines,
       (pair_entry_q == pair_other_q) || !(table_valid_q[pair_entry_q] && table_valid_q[pair_other_q] && (table_line_q[pair_entry_q] == table_line_q[pair_other_q])))
 
+  `CHC_PROVE(ProvePairWaitMatchesModel, u_check.wait_ok[pair_tracker_q])
+  `CHC_PROVE(ProvePairWaitOnLiveEntry, wait_live[pair_tracker_q])
+
   `CHC_ASSERT(RequestAfterWriteback, req_clear && hbm_clear)
   `CHC_PROVE(ProveRequestAfterWriteback, req_clear && hbm_clear)
 
