@@ -4,7 +4,9 @@ once
 drain
 progress
 lemma_model
+lemma_victims
 lemma_pipes
+lemma_state
 cover
 
 [options]
@@ -21,7 +23,9 @@ once: smtbmc yices
 drain: smtbmc yices
 progress: smtbmc yices
 lemma_model: smtbmc bitwuzla
+lemma_victims: smtbmc yices
 lemma_pipes: smtbmc yices
+lemma_state: smtbmc yices
 cover: smtbmc yices
 
 [script]
@@ -36,7 +40,9 @@ select -set progress t:$check r:FLAVOR=assert %i n:*ProveIssueProgressBound %i
 
 # supporting lemmas
 select -set lemma_model t:$check r:FLAVOR=assert %i n:*LemmaCopy n:*LemmaHome n:*ProveBusyCountMatchesModel n:*ProveSearchMatchesModel n:*ProveAllocNamesFreeEntry n:*ProveSpareNotInUse n:*ProvePoolPartition n:*ProveSparesDistinct n:*ProveSpareNotFree %u %u %u %u %u %u %u %u %i
-select -set lemma_pipes t:$check r:FLAVOR=assert %i @lines @once @drain @progress @lemma_model %u %u %u %u %d
+select -set lemma_victims t:$check r:FLAVOR=assert %i n:*LemmaVictims n:*LemmaVictimPath n:*LemmaTableData %u %u %i
+select -set lemma_pipes t:$check r:FLAVOR=assert %i n:*LemmaReqPipe n:*LemmaHbmPipe %u %i
+select -set lemma_state t:$check r:FLAVOR=assert %i @lines @once @drain @progress @lemma_model @lemma_victims @lemma_pipes %u %u %u %u %u %u %d
 
 # each task proves its own set and assumes every other property one cycle
 # late, which keeps the argument free of circles
@@ -45,7 +51,9 @@ once: select -set goal @once
 drain: select -set goal @drain
 progress: select -set goal @progress
 lemma_model: select -set goal @lemma_model
+lemma_victims: select -set goal @lemma_victims
 lemma_pipes: select -set goal @lemma_pipes
+lemma_state: select -set goal @lemma_state
 ~drain: delete @drain
 ~progress: delete @progress
 cover: delete t:$check r:FLAVOR=assert %i
