@@ -21,7 +21,7 @@ cover: depth 16
 lines: smtbmc yices
 once: smtbmc yices
 drain: smtbmc yices
-progress: smtbmc yices
+progress: smtbmc bitwuzla
 lemma_model: smtbmc bitwuzla
 lemma_victims: smtbmc yices
 lemma_pipes: smtbmc yices
