@@ -21,6 +21,8 @@ if [ "${#proofs[@]}" -eq 0 ]; then
       proofs+=("$unit:$task")
     done
   done
+  # the long progress proofs start first
+  mapfile -t proofs < <(printf '%s\n' "${proofs[@]}" | grep ':progress$'; printf '%s\n' "${proofs[@]}" | grep -v ':progress$')
 fi
 
 run_one() {
