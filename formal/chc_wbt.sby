@@ -58,6 +58,9 @@ lemma_state: select -set goal @lemma_state
 ~progress: delete @progress
 cover: delete t:$check r:FLAVOR=assert %i
 ~cover: select -set rest t:$check r:FLAVOR=assert %i @goal %d
+# line data does not steer issue, so the progress proof takes it as free
+# values, which only adds behaviour and shortens the proof
+progress: cutpoint c:*u_data.g_flops.mem_q c:*victim_data_q* c:*u_data.g_flops.rd_data_q
 async2sync
 ~cover: chformal -assert2assume @rest
 ~cover: chformal -delay 1 @rest
