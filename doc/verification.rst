@@ -1,0 +1,155 @@
+=========================
+Chiclayo-DCC verification
+=========================
+
+
+Formal proofs
+=============
+
+The miss trackers (``chc_mshr``) and the ordering table (``chc_wbt``) are proved with SymbiYosys
+at eight entries each, with four banks. Both units take their entry count as the parameter
+``Entries`` (64 in the product), and the trackers take the table size as ``WaitEntries``. ``make
+formal`` runs every proof, four at a time, and fails on anything but a pass: a failed,
+undecided or timed-out proof (``FORMAL_TIMEOUT``, 420 s a task) and a task left with no property
+all fail the target. It prints one line per task with its engine, depth, property count, result,
+and wall and processor seconds. Every task passed in a run of ``make formal FORMAL_JOBS=3``, which
+took 7 minutes of wall time on a shared machine and 16 minutes of processor time. The longest
+task is ``chc_wbt:progress`` at about 4.5 minutes.
+
+Each unit is wrapped with models of its neighbours (``formal/chc_mshr_formal.sv`` and
+``formal/chc_wbt_formal.sv``). The banks search before they update, allocate only after a miss and
+only through their spare, and run a fill through S0 to S3 with its own S2 retiring the tracker or
+sending RdOwn again. The home answers only outstanding requests, each with one GO and one data
+beat or with GO_ERR, and acknowledges only evictions it has received. The HBM answers only reads
+and writes it has taken. The tracker wrapper holds a model of the table, whose entries are
+allocated for lines that no tracker holds and may retire at any time. Reset is asserted in the
+first cycle only. A checker module for each unit (``formal/chc_mshr_check.sv`` and
+``formal/chc_wbt_check.sv``) rebuilds the unit's state from its ports and states the properties
+against that copy.
+
+Each task proves its own properties by k-induction and assumes every other property of the unit
+one cycle late. Every property is proved by some task, so all of them hold together by induction
+over time. Helper lemmas (the unit against its copy, the pick registers, the output queues and the
+victim path) make the properties inductive. The properties of the tracker wrapper that range over
+every tracker and table entry (the wait of each tracker and the lines of the table model) are
+proved for one tracker and two entries chosen freely at the start and then held. The solvers
+decide that far faster than the whole array, and because the choice is free it stands for every
+tracker and entry. The table's progress proof replaces the data RAM, its read register and the victim data
+registers by free values. Line data does not steer issue, and free values can only add behaviour,
+so the proof still holds for the unit. Passing k-induction is an unbounded proof, and the depth
+given is the length of the induction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 36 12 6 6
+
+   * - Task
+     - Requirement
+     - Properties
+     - Engine
+     - Depth
+     - Result
+   * - ``chc_mshr:lines``
+     - One tracker per line
+     - ``ProveOneTrackerPerLine``
+     - smtbmc bitwuzla
+     - 2
+     - pass
+   * - ``chc_wbt:lines``
+     - One table entry per line
+     - ``ProveOneEntryPerLine``, ``ProveSearchSkipsRetiring``
+     - smtbmc yices
+     - 2
+     - pass
+   * - ``chc_mshr:order``
+     - No request for a line leaves while its table entry is valid
+     - ``ProveRequestAfterWriteback`` (REQ and HBM read), ``ProveReqNotWaiting``,
+       ``ProveHbmRdNotWaiting``, ``ProveWaitBeforeIssue``
+     - smtbmc yices
+     - 2
+     - pass
+   * - ``chc_wbt:once``
+     - Every allocated entry retires exactly once, every eviction is issued exactly once
+     - ``ProveRetireOnAck``, ``ProveRetireIssued``, ``ProveReqNamesUnsentEntry``,
+       ``ProveHbmWriteNamesUnsentEntry``, ``ProveReqNothingLost``, ``ProveHbmNothingLost``,
+       ``LemmaIssueSlots``
+     - smtbmc yices
+     - 2
+     - pass
+   * - ``chc_mshr:once``
+     - The same for the requests and fills of the trackers
+     - ``ProveReqNamesReadyTracker``, ``ProveHbmReadNamesReadyTracker``,
+       ``ProveExpectedResponsesTaken``, ``ProveHbmDataTaken``, ``ProveSingleFillOffer``,
+       ``ProveFillOfferReady``
+     - smtbmc yices
+     - 2
+     - pass
+   * - ``chc_mshr:wait``
+     - A waiting tracker is released when its entry retires, never before and never missed
+     - ``ProvePairWaitMatchesModel``, ``ProvePairWaitOnLiveEntry``, ``ProveWaitReleasedOnRetire``
+     - smtbmc bitwuzla
+     - 2
+     - pass
+   * - ``chc_mshr:wait_table``
+     - A tracker whose line is in the table waits on that entry
+     - ``ProvePairWaitWhileInTable``, ``ProvePairTableLines``
+     - smtbmc yices
+     - 2
+     - pass
+   * - ``chc_mshr:progress``
+     - Progress of the trackers
+     - ``ProveIssueProgressBound``
+     - smtbmc yices
+     - 19
+     - pass
+   * - ``chc_wbt:drain``
+     - Progress of the victim registers
+     - ``ProveVictimDrainBound``
+     - smtbmc yices
+     - 7
+     - pass
+   * - ``chc_wbt:progress``
+     - Progress of the table
+     - ``ProveIssueProgressBound``
+     - smtbmc yices
+     - 28
+     - pass
+
+The remaining tasks prove the supporting lemmas (``chc_mshr:lemma_model``, ``lemma_fill`` and
+``lemma_pool``, ``chc_wbt:lemma_model``, ``lemma_victims``, ``lemma_pipes`` and ``lemma_state``,
+all at depth 2) and reach the cover points (``chc_mshr:cover`` and ``chc_wbt:cover``).
+
+The properties read as follows.
+
+- A request names a tracker that is valid, not waiting and not yet sent in this round, and an
+  eviction names an entry that is valid and not yet sent, with the entry's line and data. Each
+  entry that can issue is held by exactly one place on its way to the link or the HBM master
+  (pick register, read stage or output queue), so none is dropped or doubled. An entry retires
+  exactly in the cycle in which the acknowledgment for its sent eviction arrives.
+- A tracker's wait is set at allocation when the bank names a table entry that does not retire in
+  that cycle, and is cleared exactly in the cycle that entry retires. The entry it waits on is
+  valid and holds its line, and a tracker whose line is in the table waits on that entry.
+- A tracker free to issue leaves within 16 cycles while its own channel (REQ or HBM read) stays
+  ready. An entry of the table that can issue leaves within 24 cycles while its own channel stays
+  ready and no snoop reads the table, and a loaded victim register is written into the table
+  within 4 cycles.
+
+The cover tasks search 16 cycles from reset and show that the assumptions leave these corners
+reachable: all trackers or all entries busy, a miss in the cycle its entry retires, a full
+secondary list, RdOwn sent again after a shared grant, an error fill, a released wait, dirty and
+HBM retirements, a snoop read and a search in the cycle of a retirement.
+
+The proofs take as given the banks' rule that a victim line has no tracker. They do not show that
+the home answers every request or acknowledges every eviction, so a tracker or entry can wait for
+its answer as long as the home takes. Line data is followed through bits 0 and 511 only.
+
+
+Assertions in simulation
+========================
+
+The same properties run as concurrent assertions in the tracker and table testbench
+(``dv/unit/trk``, ``make test ONLY='^trk\.'``), at 64 entries. The invariants of the units
+themselves sit in the RTL, the checker modules are bound into ``chc_mshr`` and ``chc_wbt``, and
+the properties that relate the two units (``WaitOnLiveEntry``, ``WaitWhileInTable``,
+``RequestAfterWriteback``) sit in the testbench top. The bounds scale with the entry count (128
+and 192 cycles at 64 entries).
