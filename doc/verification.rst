@@ -28,16 +28,16 @@ first cycle only. A checker module for each unit (``formal/chc_mshr_check.sv`` a
 against that copy.
 
 Each task proves its own properties by k-induction and assumes the other properties of the unit,
-apart from the progress bounds, one cycle late. Every property is proved by some task, so all of them hold together by induction
-over time. Helper lemmas (the unit against its copy, the pick registers, the output queues and the
-victim path) make the properties inductive. The properties of the tracker wrapper that range over
-every tracker and table entry (the wait of each tracker and the lines of the table model) are
-proved for one tracker and two entries chosen freely at the start and then held. The solvers
-decide that far faster than the whole array, and because the choice is free it stands for every
-tracker and entry. The table's progress proof replaces the data RAM, its read register and the
-victim data registers by free values. Line data does not steer issue, and free values can only add
-behaviour, so the proof still holds for the unit. Passing k-induction is an unbounded proof, and the depth
-given is the length of the induction.
+apart from the progress bounds, one cycle late. Every property is proved by some task, so all of
+them hold together by induction over time. Helper lemmas (the unit against its copy, the pick
+registers, the output queues and the victim path) make the properties inductive. The properties of
+the tracker wrapper that range over every tracker and table entry (the wait of each tracker and the
+lines of the table model) are proved for one tracker and two entries chosen freely at the start and
+then held. The solvers decide that far faster than the whole array, and because the choice is free
+it stands for every tracker and entry. The table's progress proof replaces the data RAM, its read
+register and the victim data registers by free values. Line data does not steer issue, and free
+values can only add behaviour, so the proof still holds for the unit. Passing k-induction is an
+unbounded proof, and the depth given is the length of the induction.
 
 .. list-table::
    :header-rows: 1
