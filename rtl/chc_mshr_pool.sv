@@ -38,8 +38,15 @@ module chc_mshr_pool #(
   logic [Banks-1:0] need;
   logic [Entries-1:0] taken;
 
+  // a prefix or rather than an increment, which is synthesized as a ripple
+  // chain across all entries
   function automatic logic [Entries-1:0] lowest(logic [Entries-1:0] vector);
-    return vector & (~vector + 1'b1);
+    logic [Entries-1:0] seen;
+    seen = vector;
+    for (int unsigned step = 1; step < Entries; step *= 2) begin
+      seen |= seen << step;
+    end
+    return vector & ~(seen << 1);
   endfunction
 
   function automatic logic [Entries-1:0] highest(logic [Entries-1:0] vector);
