@@ -39,13 +39,28 @@ module chc_port_order #(
   logic [IdWidth-1:0] push_id_q;
   logic [EntryWidth-1:0] push_entry_q;
 
-  logic [Ids-1:0] grant;
+  // the oldest ready entry of one id is picked a cycle before r or b takes
+  // it, so the take does not wait on the round robin over 64 ids
+  logic pick_valid_q;
+  logic [IdWidth-1:0] pick_id_q;
+  logic [Ids-1:0] pick_grant_q;
+  logic [EntryWidth-1:0] pick_entry_q;
+
+  logic [Ids-1:0] single;
+  logic [Ids-1:0] other_req;
+  logic [Ids-1:0] other_grant;
+  logic [IdWidth-1:0] other_id;
+  logic other_valid;
+  logic [EntryWidth-1:0] other_entry;
+  logic other_load;
+  logic load;
+
   logic [EntryWidth-1:0] pop_entry;
-  logic [EntryWidth-1:0] pop_tail;
   logic pop_last;
   logic pop_advance;
   logic [EntryWidth-1:0] pop_next;
   logic pop_next_ready;
+  logic pop_continue;
   logic next_done_now;
   logic push_empty;
   logic [EntryWidth-1:0] push_tail;
@@ -65,45 +80,84 @@ module chc_port_order #(
     end
   end
 
-  // round robin over ids whose oldest entry is ready
-  chc_rr_arb #(
-      .N(Ids)
-  ) u_arb (
-      .clk_i,
-      .rst_ni,
-      .req_i      (head_ready_q),
-      .advance_i  (out_take_i),
-      .grant_o    (grant),
-      .grant_idx_o(out_id_o),
-      .valid_o    (out_valid_o)
-  );
-
+  // take of the picked head
   always_comb begin
-    pop_entry = '0;
-    pop_tail  = '0;
     for (int unsigned i = 0; i < Ids; i++) begin
-      pop_entry |= grant[i] ? head_q[i] : '0;
-      pop_tail |= grant[i] ? tail_q[i] : '0;
+      single[i] = (head_q[i] == tail_q[i]);
     end
   end
 
-  assign out_entry_o = pop_entry;
-  assign pop_last = (pop_entry == pop_tail);
+  assign pop_entry = pick_entry_q;
+  assign pop_last = |(pick_grant_q & single);
   assign pop_advance = out_take_i && !pop_last;
   assign pop_next = next_q[pop_entry];
 
   // next_ready of an entry says its successor is done, so the head can
   // advance every cycle without a second lookup
   assign pop_next_ready = next_ready_q[pop_entry];
+  assign next_done_now = done_i && !pop_last && (done_entry_i == pop_next);
+  assign pop_continue = out_take_i && !pop_last && (pop_next_ready || next_done_now);
+
+  // next pick, round robin over the ids whose oldest entry is ready. The id
+  // in the pick register was granted last and so has the lowest priority. It
+  // is picked again only when no other id is ready, which keeps the late
+  // successor check off the round robin.
+  assign other_req = head_ready_q & ~pick_grant_q;
+
+  chc_rr_arb #(
+      .N(Ids)
+  ) u_arb (
+      .clk_i,
+      .rst_ni,
+      .req_i      (other_req),
+      .advance_i  (other_load),
+      .grant_o    (other_grant),
+      .grant_idx_o(other_id),
+      .valid_o    (other_valid)
+  );
+
+  always_comb begin
+    other_entry = '0;
+    for (int unsigned i = 0; i < Ids; i++) begin
+      other_entry |= other_grant[i] ? head_q[i] : '0;
+    end
+  end
+
+  assign other_load = other_valid && (!pick_valid_q || out_take_i);
+  assign load = other_load || pop_continue;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_id_q <= '0;
+      pick_grant_q <= '0;
+      pick_entry_q <= '0;
+    end else if (load) begin
+      pick_valid_q <= 1'b1;
+      if (other_valid) begin
+        pick_id_q <= other_id;
+        pick_grant_q <= other_grant;
+        pick_entry_q <= other_entry;
+      end else begin
+        pick_entry_q <= pop_next;
+      end
+    end else if (out_take_i) begin
+      pick_valid_q <= 1'b0;
+      pick_grant_q <= '0;
+    end
+  end
+
+  assign out_valid_o = pick_valid_q;
+  assign out_id_o = pick_id_q;
+  assign out_entry_o = pick_entry_q;
 
   // an entry is the head of its list when the list head points back at it
   assign done_id = id_q[done_entry_i];
   assign done_is_head = (head_q[done_id] == done_entry_i);
   assign done_prev = prev_q[done_entry_i];
-  assign next_done_now = done_i && !done_is_head && (done_prev == pop_entry);
 
   assign push_tail = tail_q[push_id_q];
-  assign push_empty = !used_q[push_id_q] || (out_take_i && grant[push_id_q] && pop_last);
+  assign push_empty = !used_q[push_id_q] || (out_take_i && pick_grant_q[push_id_q] && pop_last);
 
   always_comb begin
     head_d = head_q;
@@ -132,10 +186,10 @@ module chc_port_order #(
       busy_d[pop_entry]  = 1'b0;
       ready_d[pop_entry] = 1'b0;
       for (int unsigned i = 0; i < Ids; i++) begin
-        if (grant[i]) begin
+        if (pick_grant_q[i]) begin
           used_d[i] = !pop_last;
           head_d[i] = pop_next;
-          head_ready_d[i] = !pop_last && (pop_next_ready || next_done_now);
+          head_ready_d[i] = pop_continue;
         end
       end
     end
@@ -197,6 +251,12 @@ module chc_port_order #(
   `CHC_ASSERT(AppendRegisteredFree, (push_i && push_q) |-> (push_entry_i != push_entry_q))
   `CHC_ASSERT(DoneOnPending, done_i |-> (busy_q[done_entry_i] && !ready_q[done_entry_i]))
   `CHC_ASSERT(TakeWhenValid, out_take_i |-> out_valid_o)
+  `CHC_ASSERT(
+      PickIsReadyHead,
+      pick_valid_q |-> (used_q[pick_id_q] && head_ready_q[pick_id_q] && (head_q[pick_id_q] == pick_entry_q)))
+  `CHC_ASSERT(PickGrantMatchesId, pick_grant_q == (pick_valid_q ? (Ids'(1) << pick_id_q) : '0))
+  `CHC_ASSERT(NextDoneIsSuccessor,
+              (out_take_i && next_done_now) |-> (!done_is_head && (done_prev == pop_entry)))
   `CHC_ASSERT(TakeReadyHead, out_take_i |-> (busy_q[pop_entry] && ready_q[pop_entry]))
   `CHC_ASSERT(TakeMatchesId, out_take_i |-> (id_q[pop_entry] == out_id_o))
   `CHC_ASSERT(ReadyHeadsUsed, (head_ready_q & ~used_q) == '0)
@@ -209,5 +269,7 @@ module chc_port_order #(
   `CHC_COVER(PopAndAppendSameId, out_take_i && push_q && (push_id_q == out_id_o))
   `CHC_COVER(PopLastAndAppendSameId, out_take_i && push_q && (push_id_q == out_id_o) && pop_last)
   `CHC_COVER(DoneOfNextWhilePopped, out_take_i && next_done_now)
+  `CHC_COVER(SameIdBackToBack, pop_continue && !other_valid)
+  `CHC_COVER(OtherIdBeforeSuccessor, pop_continue && other_valid)
 
 endmodule
