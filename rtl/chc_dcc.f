@@ -2,6 +2,7 @@ chc_pkg.sv
 chc_ram_1r1w.sv
 chc_fifo.sv
 chc_rr_arb.sv
+chc_group_arb.sv
 chc_data_array.sv
 chc_bank_pkg.sv
 chc_plru.sv

@@ -2,9 +2,11 @@
 ../../../rtl/chc_ram_1r1w.sv
 ../../../rtl/chc_fifo.sv
 ../../../rtl/chc_rr_arb.sv
+../../../rtl/chc_group_arb.sv
 ../../../rtl/macro_models/fakeregfile_32x46.v
 ../../../rtl/macro_models/fakeregfile_64x64.v
 ../../../rtl/macro_models/fakeregfile_128x64.v
 tb_ram.sv
 tb_fifo.sv
 tb_rr_arb.sv
+tb_group_arb.sv

@@ -1,6 +1,7 @@
 ../../../rtl/chc_pkg.sv
 ../../../rtl/chc_ram_1r1w.sv
 ../../../rtl/chc_rr_arb.sv
+../../../rtl/chc_group_arb.sv
 ../../../rtl/chc_mshr_pool.sv
 ../../../rtl/chc_mshr_pick.sv
 ../../../rtl/chc_mshr.sv
