@@ -25,7 +25,7 @@ module chc_mshr_pick #(
   logic load;
   logic [Width-1:0] grant_payload;
 
-  chc_rr_arb #(
+  chc_group_arb #(
       .N(Entries)
   ) u_arb (
       .clk_i,
