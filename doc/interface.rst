@@ -401,9 +401,10 @@ Ordering
 
 The 6-bit ID gives 64 IDs. R beats of one ID are returned in the order in which their ARs were
 accepted, and within a burst in beat order, with ``last`` set on the final beat. Across IDs the
-port picks the oldest waiting beat of each ID in round-robin order, so R beats of different IDs
-can interleave. B responses of one ID are returned in the order in which their AWs were
-accepted, and their order across IDs is free.
+port picks the oldest waiting beat of each ID in round-robin order, first among groups of eight
+IDs (0 to 7, 8 to 15 and so on) and then among the IDs of the chosen group, so R beats of
+different IDs can interleave. B responses of one ID are returned in the order in which their AWs
+were accepted, and their order across IDs is free.
 
 Ready behaviour
 ---------------

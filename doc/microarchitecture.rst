@@ -43,7 +43,11 @@ younger operation always sees the result of an older one.
      - Owner table, flip sequencer, HBM master, APB registers
 
 The RAM wrapper ``chc_ram_1r1w``, a FIFO, a round-robin arbiter and the assertion macros are
-shared primitives.
+shared primitives. Requesters of the wide arbiters (the per-ID order of R and B, and the request,
+HBM and fill picks of the trackers and the table) are split into groups of eight
+(``chc_group_arb``). A round-robin among the groups that request picks a group, and a round-robin
+of its own inside each group picks the requester. A flat round-robin over 64 requesters would not
+close timing at 333 MHz.
 
 
 Cluster port
@@ -60,6 +64,12 @@ takes one of 128 write-burst entries when its AW is accepted. Responses from the
 one response bus at one per cycle and always find their slot or entry, so the bus does not wait on
 R or B. R sends the oldest beat of each ID once its data is in, choosing among IDs in round-robin
 order. B is sent for the oldest burst of an ID once all its beats have completed.
+
+The choice among IDs is made a cycle ahead. A pick register holds the ID and the slot or burst
+entry that R or B sends next, so the take and the read address of the return buffer come from
+flops. The ID in the pick register was granted last and has the lowest priority, so while its
+head is taken, another ready ID is picked if there is one. Otherwise the successor of the taken
+head is picked if its response is in, and one ID can still send a beat every cycle.
 
 While a flip blocks a region, the port holds at its channel any AR or AW whose burst touches the
 region and reports drained once the read slots and write bursts that were busy when the block

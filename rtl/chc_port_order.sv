@@ -98,13 +98,13 @@ module chc_port_order #(
   assign next_done_now = done_i && !pop_last && (done_entry_i == pop_next);
   assign pop_continue = out_take_i && !pop_last && (pop_next_ready || next_done_now);
 
-  // next pick, round robin over the ids whose oldest entry is ready. The id
-  // in the pick register was granted last and so has the lowest priority. It
-  // is picked again only when no other id is ready, which keeps the late
-  // successor check off the round robin.
+  // next pick, round robin over the ids whose oldest entry is ready, by
+  // groups of eight ids. The id in the pick register was granted last and so
+  // has the lowest priority. It is picked again only when no other id is
+  // ready, which keeps the late successor check off the round robin.
   assign other_req = head_ready_q & ~pick_grant_q;
 
-  chc_rr_arb #(
+  chc_group_arb #(
       .N(Ids)
   ) u_arb (
       .clk_i,
