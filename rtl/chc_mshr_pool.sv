@@ -36,6 +36,8 @@ module chc_mshr_pool #(
   logic [Banks-1:0][IdxWidth-1:0] cand_idx;
   logic [Banks-1:0] cand_valid;
   logic [Banks-1:0] need;
+  logic [Banks-1:0] cand_used;
+  logic [BankIdxWidth:0] need_count;
   logic [Entries-1:0] taken;
 
   // a prefix or rather than an increment, which is synthesized as a ripple
@@ -112,7 +114,6 @@ module chc_mshr_pool #(
         if (cand_valid[rank]) begin
           spare_valid_d[bank] = 1'b1;
           spare_idx_d[bank]   = cand_idx[rank];
-          taken |= cand_onehot[rank];
           if (!first_found) begin
             rotate_d = bank + 1'b1;
           end
@@ -120,6 +121,18 @@ module chc_mshr_pool #(
         first_found = 1'b1;
         rank++;
       end
+    end
+
+    // the k-th candidate goes to a bank whenever more than k banks need one,
+    // whichever banks they are. The taken vector is built from that count
+    // alone, because the allocations arrive late in the cycle.
+    need_count = '0;
+    for (int unsigned b = 0; b < Banks; b++) begin
+      need_count += (BankIdxWidth + 1)'(need[b]);
+    end
+    for (int unsigned k = 0; k < Banks; k++) begin
+      cand_used[k] = cand_valid[k] && (32'(need_count) > k);
+      taken |= cand_used[k] ? cand_onehot[k] : '0;
     end
     free_d = (free_q & ~taken) | release_i;
   end
