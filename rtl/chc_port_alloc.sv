@@ -49,14 +49,20 @@ module chc_port_alloc #(
     end
   end
 
+  // lowest candidate by a log-depth prefix or, because a priority loop over
+  // 128 entries is synthesized as one long chain
   always_comb begin
-    found = 1'b0;
+    logic [Entries-1:0] seen;
+    logic [Entries-1:0] lowest;
+    seen = candidates;
+    for (int unsigned step = 1; step < Entries; step *= 2) begin
+      seen |= seen << step;
+    end
+    lowest = candidates & ~(seen << 1);
+    found = (candidates != '0);
     found_idx = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      if (candidates[i]) begin
-        found = 1'b1;
-        found_idx = IdxWidth'(i);
-      end
+    for (int unsigned i = 0; i < Entries; i++) begin
+      found_idx |= lowest[i] ? IdxWidth'(i) : '0;
     end
   end
 
