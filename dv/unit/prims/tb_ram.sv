@@ -81,10 +81,13 @@ module tb_ram;
       checks++;
       if (expect_unknown) begin
         collisions++;
+        // a two-state simulator shows the undefined word as some value
+`ifndef VERILATOR
         if (seen !== {Width{1'bx}}) begin
           errors++;
           $error("%s: read of the word being written returned %h, expected all unknown", name, seen);
         end
+`endif
       end else if (seen !== expected) begin
         errors++;
         $error("%s: read %h, expected %h", name, seen, expected);
