@@ -13,7 +13,7 @@ module tb_bank_table
     output logic        [TableEntries-1:0] retire_o
 );
 
-  typedef struct {
+  typedef struct packed {
     bit valid;
     line_t line;
     evict_kind_e kind;

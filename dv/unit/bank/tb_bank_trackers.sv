@@ -15,7 +15,7 @@ module tb_bank_trackers
     input  logic        [TableEntries-1:0] retire_i
 );
 
-  typedef struct {
+  typedef struct packed {
     bit valid;
     line_t line;
     way_t way;
@@ -23,7 +23,7 @@ module tb_bank_trackers
     bit local_line;
     bit wait_valid;
     wbt_idx_t wait_idx;
-    list_req_t list[ListDepth];
+    list_req_t [ListDepth-1:0] list;
     int unsigned count;
     strb_t mask;
     bit issued;
