@@ -74,3 +74,21 @@ synth: | $(BUILD)
 .PHONY: mutants
 mutants:
 	python3 mutants/run.py --jobs $(JOBS)
+
+# the regression list under Verilator, one build per top and define set
+VERILATOR_RUN = python3 dv/run_verilator.py --list dv/regress.txt --known dv/known_failures.txt \
+  --jobs $(JOBS)
+
+.PHONY: test-verilator coverage
+test-verilator:
+	$(VERILATOR_RUN) --out $(BUILD)/verilator $(if $(ONLY),--only '$(ONLY)')
+
+# line and branch coverage of the shipped rtl over every run of the list
+coverage:
+	@mkdir -p $(BUILD)/coverage
+	@status=0; \
+	$(VERILATOR_RUN) --coverage --out $(BUILD)/coverage --merge $(BUILD)/coverage/coverage.dat \
+	  || status=1; \
+	python3 dv/coverage_report.py $(BUILD)/coverage/coverage.dat \
+	  --exclusions dv/coverage_exclusions.txt --missed $(BUILD)/coverage/missed.txt || status=1; \
+	exit $$status
