@@ -27,7 +27,7 @@ SYNTH_RUN = gatesyn --run-record $(1)/run.json tools/synth.tcl \
 SYNTH_CHECK = python3 tools/synth_summary.py --reports $(1)/reports --summary $(1)/summary.txt \
   --expect $(SYNTH_MACROS)
 
-TOOLS_NEEDED := poppy gatesyn verilator slang python3
+TOOLS_NEEDED := poppy gatesyn verilator verilator_coverage yices-smt2 slang python3
 
 .PHONY: tools-check
 tools-check:
