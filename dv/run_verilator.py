@@ -15,6 +15,7 @@ import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -156,32 +157,39 @@ def main():
     if args.merge and os.path.exists(args.merge):
         os.remove(args.merge)
 
-    # the largest build first, as it takes the longest
+    # the top build goes first, and its runs start while the unit testbenches build
     keys = sorted({build_key(r) for r in runs}, key=lambda k: k[0] != "chc_tb_top")
-    binaries = {key: build(key, args) for key in keys}
+    counts = dict(passed=0, failed=0, known=0)
+    lock = threading.Lock()
 
-    passed = failed = known_failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = []
-        for run in runs:
-            binary = binaries[build_key(run)]
-            if binary is None:
-                failed += 1
-                print(f"FAIL {run['suite']}.{run['test']}.{run['seed']}: no build")
-                continue
-            futures.append(pool.submit(run_one, run, binary, args))
-        for future in concurrent.futures.as_completed(futures):
-            name, ok, reason, elapsed, log_path = future.result()
+    def report(future):
+        name, ok, reason, elapsed, log_path = future.result()
+        with lock:
             if ok:
-                passed += 1
+                counts["passed"] += 1
                 print(f"PASS {name} {elapsed:.0f}s")
             elif name in known:
-                known_failed += 1
+                counts["known"] += 1
                 print(f"KNOWN-FAIL {name} {elapsed:.0f}s: {reason} ({log_path})")
             else:
-                failed += 1
+                counts["failed"] += 1
                 print(f"FAIL {name} {elapsed:.0f}s: {reason} ({log_path})")
             sys.stdout.flush()
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for key in keys:
+            binary = build(key, args)
+            for run in (r for r in runs if build_key(r) == key):
+                if binary is None:
+                    with lock:
+                        counts["failed"] += 1
+                        print(f"FAIL {run['suite']}.{run['test']}.{run['seed']}: no build")
+                    continue
+                pool.submit(run_one, run, binary, args).add_done_callback(report)
+    passed, failed, known_failed = counts["passed"], counts["failed"], counts["known"]
+    if passed + failed + known_failed != len(runs):
+        failed = len(runs) - passed - known_failed
+        print(f"{failed - counts['failed']} runs ended without a result")
 
     print(f"known failures, listed in the README: {known_failed}")
     print(f"{passed} passed, {failed} failed")
