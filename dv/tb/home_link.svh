@@ -28,6 +28,11 @@ class chc_home_link;
   longint srsp_pulses[$];
   bit hold_req;
 
+  // device outputs as the falling edge saw them
+  logic [5:0] settled_valid;
+  req_msg_t settled_req;
+  srsp_msg_t settled_srsp;
+
   // inbound messages waiting out the latency
   home_in_t in_q[$];
   longint last_in_due;
@@ -157,6 +162,14 @@ class chc_home_link;
       return;
     end
 
+    // the link outputs are flops, so a sample taken after they updated at this edge differs from
+    // what the falling edge saw, which is a race between this sample and the design
+    if ({vif.req_valid, vif.edat_valid, vif.srsp_valid, vif.rsp_credit, vif.fdat_credit,
+         vif.snp_credit} !== settled_valid || (vif.req_valid && vif.req_msg !== settled_req) ||
+        (vif.srsp_valid && vif.srsp_msg !== settled_srsp)) begin
+      error("link outputs sampled after they changed at the rising edge");
+    end
+
     // credits returned by the device
     if (vif.rsp_credit) begin
       rsp_credits++;
@@ -239,12 +252,19 @@ class chc_home_link;
 
   // falling edge: drive the next cycle
   function void drive(longint cycle);
-    vif.rsp_valid   = 1'b0;
-    vif.fdat_valid  = 1'b0;
-    vif.snp_valid   = 1'b0;
-    vif.req_credit  = 1'b0;
+    vif.rsp_valid = 1'b0;
+    vif.fdat_valid = 1'b0;
+    vif.snp_valid = 1'b0;
+    vif.req_credit = 1'b0;
     vif.edat_credit = 1'b0;
     vif.srsp_credit = 1'b0;
+
+    // outputs before the next rising edge, for the check in sample()
+    settled_valid = {
+      vif.req_valid, vif.edat_valid, vif.srsp_valid, vif.rsp_credit, vif.fdat_credit, vif.snp_credit
+    };
+    settled_req = vif.req_msg;
+    settled_srsp = vif.srsp_msg;
     if (!active || vif.link_active !== 1'b1) return;
 
     // an RSP goes out ahead of a SNP of the same cycle, which the device applies first
