@@ -42,10 +42,10 @@ test:
 	@mkdir -p $(BUILD)/test
 	python3 dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' \
 	  --random-init-suites top:chc_dcc,top16:chc_dcc,bank:chc_bank,trk:chc_mshr --list dv/regress.txt --known dv/known_failures.txt \
-	  --jobs $(JOBS) --out $(BUILD)/test $(if $(ONLY),--only '$(ONLY)')
+	  --jobs $(JOBS) --out $(BUILD)/test $(if $(ONLY),--only '$(ONLY)',--require-events)
 
 # proofs of the trackers and the ordering table at eight entries
-FORMAL_JOBS ?= 4
+FORMAL_JOBS ?= $(JOBS)
 
 formal: | $(BUILD)
 	formal/run.sh $(BUILD)/formal $(FORMAL_JOBS)
