@@ -48,7 +48,7 @@ def load(path):
 
 def run_one(row, work):
     copy = os.path.join(work, row["id"])
-    for folder in ["rtl", "dv", "tools"]:
+    for folder in ["rtl", "dv", "formal", "tools"]:
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(copy, folder))
     shutil.copy(os.path.join(ROOT, "Makefile"), copy)
     path = os.path.join(copy, row["file"])
