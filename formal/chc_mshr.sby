@@ -30,7 +30,7 @@ lemma_pool: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -DCHC_FORMAL -DCHC_NO_SVA -I. --top chc_mshr_formal chc_pkg.sv chc_rr_arb.sv chc_ram_1r1w.sv chc_mshr_pool.sv chc_mshr_pick.sv chc_mshr.sv chc_mshr_check.sv chc_mshr_formal.sv
+read_slang -DCHC_FORMAL -DCHC_NO_SVA -I. --top chc_mshr_formal chc_pkg.sv chc_rr_arb.sv chc_group_arb.sv chc_ram_1r1w.sv chc_mshr_pool.sv chc_mshr_pick.sv chc_mshr.sv chc_mshr_check.sv chc_mshr_formal.sv
 prep -top chc_mshr_formal
 
 # properties by requirement
@@ -71,6 +71,7 @@ async2sync
 ../rtl/chc_assert.svh
 ../rtl/chc_pkg.sv
 ../rtl/chc_rr_arb.sv
+../rtl/chc_group_arb.sv
 ../rtl/chc_ram_1r1w.sv
 ../rtl/chc_mshr_pool.sv
 ../rtl/chc_mshr_pick.sv

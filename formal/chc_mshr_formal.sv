@@ -19,7 +19,7 @@ module chc_mshr_formal
     input logic                    hbm_rd_ready_i,
     input logic                    hbm_rdata_valid_i,
     input hbm_rd_rsp_t             hbm_rdata_i,
-    input region_t                 blk_region_i,
+    input region_addr_t            blk_region_i,
 
     // ordering table activity
     input logic                     table_alloc_i,

@@ -17,7 +17,7 @@ module chc_wbt_formal
     input logic                    hbm_wr_ready_i,
     input logic                    hbm_wr_done_valid_i,
     input hbm_wr_rsp_t             hbm_wr_done_i,
-    input region_t                 blk_region_i
+    input region_addr_t            blk_region_i
 );
 
   localparam int unsigned Entries = 8;

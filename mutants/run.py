@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Apply each enabled mutant of table.tsv to a copy of the project and run its test.
 
-A mutant is killed when its test fails at run time (a FAILED line, a failed
-assertion or the cycle watchdog). A build error is no kill, and a line that
-no longer holds the old text is reported so that its row can leave the table.
+A mutant is killed when one of its test's runs fails at run time (a FAILED
+line, a failed assertion or the cycle watchdog). A build error, a crash or a
+wall-clock limit is no kill, and a line that no longer holds the old text is
+reported so that its row can leave the table.
 """
 
 import argparse
@@ -65,25 +66,41 @@ def run_one(row, work):
     pattern = UNIT_TESTS.get((row["unit"], row["test"]), TESTS[row["test"]])
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
-    result = subprocess.run(
-        ["make", "-C", copy, "test", f"ONLY={pattern}", "JOBS=2", "BUILD=build"],
-        capture_output=True, text=True,
-    )
-    logs = glob.glob(os.path.join(copy, "build", "test", "*", "log.txt"))
-    ran_and_failed = False
+    # runs one at a time in list order, stopping at the first that fails, so that a killed
+    # mutant costs only its cheapest failing run
     built = False
-    for log in logs:
-        with open(log, errors="replace") as handle:
-            text = handle.read()
+    for name in list_runs(pattern):
+        result = subprocess.run(
+            ["make", "-C", copy, "test", f"ONLY=^{re.escape(name)}$", "JOBS=1", "BUILD=build"],
+            capture_output=True, text=True,
+        )
+        log = os.path.join(copy, "build", "test", name, "log.txt")
+        text = ""
+        if os.path.exists(log):
+            with open(log, errors="replace") as handle:
+                text = handle.read()
         if re.search(r"^TEST \S+", text, re.M) or re.search(r"Time: \d+", text):
             built = True
         if re.search(r"^TEST .*FAILED", text, re.M) or re.search(r"ERROR: .*\n\s+Time: \d+", text):
-            ran_and_failed = True
-    if result.returncode == 0:
-        return row, "survived"
-    if ran_and_failed:
-        return row, "killed"
-    return row, "no build" if not built else "killed"
+            return row, "killed"
+        if result.returncode != 0:
+            # a crash or a wall-clock limit is no kill
+            return row, "no build" if not built else "no verdict"
+    return row, "survived" if built else "no build"
+
+
+def list_runs(pattern):
+    names = []
+    with open(os.path.join(ROOT, "dv", "regress.txt")) as handle:
+        for line in handle:
+            words = line.split("#", 1)[0].split()
+            if len(words) >= 5:
+                name = f"{words[0]}.{words[3]}.{words[4]}"
+                if re.search(pattern, name):
+                    names.append(name)
+    if not names:
+        sys.exit(f"no runs of the list match {pattern}")
+    return names
 
 
 def main():

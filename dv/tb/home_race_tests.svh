@@ -474,8 +474,13 @@ class chc_test_race_snoop_evict extends chc_race_test;
 
   bit in_burst;
 
+  // the name comes from a function because Verilator loses a conditional argument of super.new
+  static function string test_name(bit in_burst);
+    return in_burst ? "race_snoop_burst" : "race_snoop_evict";
+  endfunction
+
   function new(chc_home home, bit in_burst);
-    super.new(home, in_burst ? "race_snoop_burst" : "race_snoop_evict");
+    super.new(home, test_name(in_burst));
     this.in_burst = in_burst;
   endfunction
 
