@@ -102,7 +102,7 @@ model: | $(BUILD)
 	@echo "model: passed"
 
 # the regression list under Verilator, one build per top and define set
-VERILATOR_RUN = python3 dv/run_verilator.py --list dv/regress.txt --known dv/known_failures.txt \
+VERILATOR_RUN = python3 dv/run_verilator.py --list dv/regress.txt --known dv/known_failures_verilator.txt \
   --jobs $(JOBS)
 
 .PHONY: test-verilator coverage

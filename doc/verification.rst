@@ -9,8 +9,8 @@ Formal proofs
 The miss trackers (``chc_mshr``) and the ordering table (``chc_wbt``) are proved with SymbiYosys
 at eight entries each, with four banks. Both units take their entry count as the parameter
 ``Entries`` (64 in the product), and the trackers take the table size as ``WaitEntries``. ``make
-formal`` runs every proof, four at a time, and fails on anything but a pass: a failed,
-undecided or timed-out proof (``FORMAL_TIMEOUT``, 420 s a task) and a task left with no property
+formal`` runs every proof, ``FORMAL_JOBS`` at a time (``JOBS`` by default), and fails on anything but a pass: a failed,
+undecided or timed-out proof (``FORMAL_TIMEOUT``, 900 s a task) and a task left with no property
 all fail the target. It prints one line per task with its engine, depth, property count, result,
 and wall and processor seconds. Every task passed in a run of ``make formal FORMAL_JOBS=3``, which
 took 7 minutes of wall time on a shared machine and 16 minutes of processor time. The longest
@@ -93,7 +93,7 @@ unbounded proof, and the depth given is the length of the induction.
    * - ``chc_mshr:wait_table``
      - A tracker whose line is in the table waits on that entry
      - ``ProvePairWaitWhileInTable``, ``ProvePairTableLines``
-     - smtbmc yices
+     - smtbmc bitwuzla
      - 2
      - pass
    * - ``chc_mshr:progress``

@@ -22,7 +22,7 @@ lines: smtbmc bitwuzla
 order: smtbmc yices
 once: smtbmc yices
 wait: smtbmc bitwuzla
-wait_table: smtbmc yices
+wait_table: smtbmc bitwuzla
 progress: smtbmc yices
 lemma_model: smtbmc bitwuzla
 lemma_fill: smtbmc yices

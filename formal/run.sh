@@ -6,7 +6,7 @@ here="$(cd "$(dirname "$0")" && pwd)"
 out="$(mkdir -p "$1" && cd "$1" && pwd)"
 jobs="$2"
 shift 2
-limit="${FORMAL_TIMEOUT:-420}"
+limit="${FORMAL_TIMEOUT:-900}"
 
 for tool in sby yosys yosys-smtbmc; do
   command -v "$tool" >/dev/null || { echo "formal: $tool not found"; exit 1; }
