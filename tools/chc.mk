@@ -35,3 +35,14 @@ tools-check:
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 	@$(SIM_VERSION_CMD); $(ELAB_VERSION_CMD); verilator --version; slang --version | head -1
+
+# layout: the stock flow with the router as its OpenROAD, started from the synthesized netlist.
+# $(1) is the flow folder, $(2) the netlist, $(3) the flow target. The netlist and SDC are
+# copied in as the flow's synthesis results and named to make by -o, so that make keeps them.
+PNR_RESULTS = $(1)/results/asap7/$(PNR_NICKNAME)/base
+PNR_RUN = mkdir -p $(call PNR_RESULTS,$(1)) && \
+  cp -p $(2) $(call PNR_RESULTS,$(1))/1_2_yosys.v && \
+  cp -p $(SYNTH_SDC) $(call PNR_RESULTS,$(1))/1_2_yosys.sdc && \
+  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) CHC_ROOT=$(CURDIR) \
+    WORK_HOME=$(1) OPENROAD_EXE=$$(command -v laypnr) SYNTH_NETLIST_FILES=$(2) \
+    -o $(call PNR_RESULTS,$(1))/1_2_yosys.v -o $(call PNR_RESULTS,$(1))/1_2_yosys.sdc $(3)
