@@ -118,3 +118,25 @@ coverage:
 	python3 dv/coverage_report.py $(BUILD)/coverage/coverage.dat \
 	  --exclusions dv/coverage_exclusions.txt --missed $(BUILD)/coverage/missed.txt || status=1; \
 	exit $$status
+
+# layout of the Sets=16 instance under the stock flow, run outside CI
+PNR_CONFIG := syn/pnr/config.mk
+PNR_NICKNAME := chc_dcc_16
+PNR_MACROS := fakeregfile_128x64=72 fakeregfile_64x64=16 fakeregfile_32x46=56
+PNR_STAGE ?= grt
+PNR_DIR = $(abspath $(BUILD))/pnr
+
+$(BUILD)/pnr/synth/chc_dcc.v: SYNTH_PARAMS := Sets=16
+$(BUILD)/pnr/synth/chc_dcc.v: SYNTH_MACROS := $(PNR_MACROS)
+$(BUILD)/pnr/synth/chc_dcc.v: $(RTL_FILES) $(SYNTH_SDC) | $(BUILD)
+	@mkdir -p $(BUILD)/pnr/synth
+	@$(call SYNTH_RUN,$(BUILD)/pnr/synth) > $(BUILD)/pnr/synth/synth.log 2>&1 || \
+	  { tail -40 $(BUILD)/pnr/synth/synth.log; echo "pnr: synthesis failed"; exit 1; }
+	@$(call SYNTH_CHECK,$(BUILD)/pnr/synth)
+
+.PHONY: pnr
+pnr: $(BUILD)/pnr/synth/chc_dcc.v
+	$(call PNR_RUN,$(PNR_DIR)/flow,$(abspath $<),$(PNR_STAGE)) > $(BUILD)/pnr/flow.log 2>&1 || \
+	  { tail -40 $(BUILD)/pnr/flow.log; echo "pnr: the flow stopped before $(PNR_STAGE)"; exit 1; }
+	python3 syn/pnr/check_layout.py --flow $(PNR_DIR)/flow --design asap7/$(PNR_NICKNAME)/base \
+	  --stage $(PNR_STAGE)

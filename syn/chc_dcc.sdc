@@ -16,10 +16,11 @@ set_input_delay -clock clk -min $input_min [all_inputs -no_clocks]
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 
-# rst_ni is asserted without reference to clk_i and released by a reset
-# synchronizer outside the block, so no path from it is timed. the reset net
-# is also unbuffered until placement, and a recovery check before then would
-# only measure the missing tree.
+# rst_ni is released by a reset synchronizer on clk_i outside the block, and its
+# input delays above hold for that release. the net is unbuffered until
+# placement, where a recovery check would only measure the missing tree, so
+# the reset is untimed in synthesis and placement. the layout removes this
+# exception before clock tree synthesis and checks recovery and removal from then on.
 set_false_path -from [get_ports rst_ni]
 
 # path groups
