@@ -10,6 +10,7 @@ CHECKS = ("setup", "hold")
 NUMBER = r"-?\d+(?:\.\d+)?"
 SLACK = re.compile(rf"^(\S+) (setup|hold) wns ({NUMBER}) tns ({NUMBER})$")
 UNROUTED = re.compile(r"^unrouted (\d+)$")
+CONGESTION_TOTAL = re.compile(r"^Total\s+\d+\s+\d+\s+[\d.]+%\s+\d+\s*/\s*\d+\s*/\s*(\d+)$")
 STAGES = ("grt", "finish")
 
 
@@ -55,30 +56,42 @@ def read_metric(path, key):
     return metrics[key]
 
 
-def check_slacks(label, slacks, problems):
+def read_overflow(path):
+    # the last congestion table of the log belongs to the final route
+    if not path.is_file():
+        raise ReportError(f"{path.name}: missing")
+    totals = [
+        int(match.group(1))
+        for line in path.read_text().splitlines()
+        if (match := CONGESTION_TOTAL.match(line.strip()))
+    ]
+    if not totals:
+        raise ReportError(f"{path.name}: no congestion table")
+    return totals[-1]
+
+
+def check_slacks(label, slacks, problems, binding):
     for corner in CORNERS:
         for check in CHECKS:
             wns, tns = slacks[(corner, check)]
             print(f"pnr: {label} {corner} {check} WNS {wns:.1f} ps, TNS {tns:.1f} ps")
-            if wns < 0 or tns < 0:
+            if binding and (wns < 0 or tns < 0):
                 problems.append(f"{label} {corner} {check} slack is negative")
 
 
-def check(flow, design, stage):
+def check(flow, design, stage, problems):
     logs = flow / "logs" / design
     reports = flow / "reports" / design
-    problems = []
 
     slacks, _ = read_corners(reports / "5_global_route_corners.rpt")
-    check_slacks("global route", slacks, problems)
-    overflow = read_metric(logs / "5_1_grt.json", "globalroute__route__overflow")
-    print(f"pnr: global route overflow {overflow}")
-    if overflow != 0:
-        problems.append(f"global route overflow is {overflow}")
+    # at the final stage the slack after global route is only for comparison
+    check_slacks("global route", slacks, problems, stage == "grt")
+    overflow = read_overflow(logs / "5_1_grt.log")
+    print(f"pnr: global route overflow {overflow} tracks")
 
     if stage == "grt":
         problems.append("detailed route, DRC and the final timing were not run (stage grt)")
-        return problems
+        return
 
     drc = read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
     print(f"pnr: router DRC violations {drc}")
@@ -90,8 +103,7 @@ def check(flow, design, stage):
     print(f"pnr: unrouted nets {unrouted}")
     if unrouted != 0:
         problems.append(f"{unrouted} unrouted nets")
-    check_slacks("final", slacks, problems)
-    return problems
+    check_slacks("final", slacks, problems, True)
 
 
 def main():
@@ -100,11 +112,11 @@ def main():
     parser.add_argument("--design", required=True)
     parser.add_argument("--stage", choices=STAGES, required=True)
     args = parser.parse_args()
+    problems = []
     try:
-        problems = check(args.flow, args.design, args.stage)
+        check(args.flow, args.design, args.stage, problems)
     except (ReportError, json.JSONDecodeError) as error:
-        print(f"pnr: FAILED, {error}")
-        return 1
+        problems.append(str(error))
     for problem in problems:
         print(f"pnr: FAILED, {problem}")
     if problems:

@@ -31,3 +31,7 @@ export POST_FINAL_REPORT_TCL = $(CHC_ROOT)/syn/pnr/finish_hook.tcl
 
 # recovery and removal checks of the buffered reset
 export PRE_CTS_TCL = $(CHC_ROOT)/syn/pnr/reset_timing.tcl
+
+# the hold repair after global route adds about 4,000 buffers to crowded rows, and the rerouting
+# that follows fails on congestion, so global route keeps the placement of clock tree synthesis
+export SKIP_INCREMENTAL_REPAIR = 1
