@@ -135,8 +135,11 @@ $(BUILD)/pnr/synth/chc_dcc.v: $(RTL_FILES) $(SYNTH_SDC) | $(BUILD)
 	@$(call SYNTH_CHECK,$(BUILD)/pnr/synth)
 
 .PHONY: pnr
+# the reports are read even when the flow stops, so that make prints the figures it reached
 pnr: $(BUILD)/pnr/synth/chc_dcc.v
+	@status=0; \
 	$(call PNR_RUN,$(PNR_DIR)/flow,$(abspath $<),$(PNR_STAGE)) > $(BUILD)/pnr/flow.log 2>&1 || \
-	  { tail -40 $(BUILD)/pnr/flow.log; echo "pnr: the flow stopped before $(PNR_STAGE)"; exit 1; }
+	  { tail -20 $(BUILD)/pnr/flow.log; echo "pnr: the flow stopped before $(PNR_STAGE)"; status=1; }; \
 	python3 syn/pnr/check_layout.py --flow $(PNR_DIR)/flow --design asap7/$(PNR_NICKNAME)/base \
-	  --stage $(PNR_STAGE)
+	  --stage $(PNR_STAGE) || status=1; \
+	exit $$status
