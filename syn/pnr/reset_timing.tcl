@@ -1,3 +1,3 @@
-# time the reset once placement has buffered it: the SDC's false path from rst_ni only covers
-# synthesis and placement, where the unbuffered net would dominate every recovery check
+# the SDC leaves rst_ni untimed while its net is unbuffered, because recovery checks would only
+# measure the missing tree. placement has buffered it by now, so recovery and removal are checked
 unset_path_exceptions -from [get_ports rst_ni]
