@@ -8,13 +8,13 @@ Formal proofs
 
 The miss trackers (``chc_mshr``) and the ordering table (``chc_wbt``) are proved with SymbiYosys
 at eight entries each, with four banks. Both units take their entry count as the parameter
-``Entries`` (64 in the product), and the trackers take the table size as ``WaitEntries``. ``make
-formal`` runs every proof, ``FORMAL_JOBS`` at a time (``JOBS`` by default), and fails on anything but a pass: a failed,
-undecided or timed-out proof (``FORMAL_TIMEOUT``, 900 s a task) and a task left with no property
-all fail the target. It prints one line per task with its engine, depth, property count, result,
-and wall and processor seconds. Every task passed in a run of ``make formal FORMAL_JOBS=3``, which
-took 7 minutes of wall time on a shared machine and 16 minutes of processor time. The longest
-task is ``chc_wbt:progress`` at about 4.5 minutes.
+``Entries`` (64 in the product), and the trackers take the table size as ``WaitEntries``.
+``make formal`` runs every proof, ``FORMAL_JOBS`` at a time (``JOBS`` by default), and fails on
+anything but a pass: a failed, undecided or timed-out proof (``FORMAL_TIMEOUT``, 900 s a task) and
+a task left with no property all fail the target. It prints one line per task with its engine,
+depth, property count, result, and wall and processor seconds. Every task passed in a run of
+``make formal`` with eight jobs, which took 234 s of wall time, most of it in the longest task,
+``chc_wbt:progress``.
 
 Each unit is wrapped with models of its neighbours (``formal/chc_mshr_formal.sv`` and
 ``formal/chc_wbt_formal.sv``). The banks search before they update, allocate only after a miss and

@@ -44,23 +44,37 @@ AXI4 master without host messages.
 | folder | contents |
 | --- | --- |
 | `rtl/` | the RTL, `chc_dcc.f` (product file list) and `chc_macro_models.f` (simulation models of the 1R1W register-file macros) |
-| `dv/` | unit testbenches of the primitives, the bank pipeline and the trackers with the table, and the four-instance top-level testbench with its behavioral home |
-| `doc/` | `interface.rst` (ports, messages, registers, ordering), `protocol.rst`, `microarchitecture.rst`, `design_review.rst` |
-| `syn/` | timing constraints |
+| `dv/` | unit testbenches of the primitives, the bank pipeline and the trackers with the table, the four-instance top-level testbench with its behavioral home, the regression list and its runners |
+| `doc/` | `interface.rst` (ports, messages, registers, ordering), `protocol.rst`, `microarchitecture.rst`, `design_review.rst`, `verification.rst` |
+| `model/` | Murphi models of the message protocol and of one bank pipeline |
+| `formal/` | proofs of the trackers and the ordering table at eight entries |
+| `syn/` | timing constraints, and the layout config, hooks and report check in `syn/pnr/` |
 | `sw/` | `chc_dcc_regs.h`, the software view of the APB registers |
-| `mutants/` | the table of deliberate test bugs and the scripts that draw and run them |
+| `mutants/` | the table of deliberate test bugs, its waivers and the scripts that draw and run them |
 | `tools/` | tool bindings of the Makefile and their versions (see `tools/README.rst`) |
 
 ## Use
 
-The test command is `make lint test elab mutants`, and `.ci/run` runs it after checking that the
-tools are installed. `make lint` runs Verilator `-Wall` and slang on the product build
-(`Sets=256`) and the layout-size build (`Sets=16`), with every waiver and its reason in
-`rtl/lint/waivers.vlt`. `make test` runs every line of `dv/regress.txt` in parallel and prints one
-line per run and a closing count. `make elab` reads the whole design through synthesis lint for
-both builds. `make mutants` applies the mutants of the units listed in `mutants/enabled.txt`.
-`make synth` synthesizes one full-size instance and runs outside CI. The tools behind each step and
-their versions are listed in `tools/README.rst`.
+The test command is `make lint test elab mutants formal coverage`, and `.ci/run` runs it after
+checking that the tools are installed.
+
+| target | what it runs |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the product build (`Sets=256`) and the layout-size build (`Sets=16`), with every waiver and its reason in `rtl/lint/waivers.vlt` |
+| `make test` | every line of `dv/regress.txt` in the simulator, in parallel, one line per run and a closing count, then a table of the event points summed over all runs. The full list fails when any event point stays at zero. `ONLY=regex` runs a subset |
+| `make elab` | synthesis lint of the whole design for both builds (no latch, loop, undriven or multiply driven net) |
+| `make mutants` | each row of `mutants/table.tsv` of the units in `mutants/enabled.txt`, applied to a copy and run against its test |
+| `make formal` | the SymbiYosys proofs of `formal/`, each of which must pass |
+| `make coverage` | the whole list under Verilator, line and branch coverage of `rtl/` against 90%, exclusions in `dv/coverage_exclusions.txt` |
+| `make test-verilator` | the whole list under Verilator without coverage |
+| `make model` | the two Murphi models with rumur, outside CI |
+| `make synth` | synthesis and timing of one full-size instance, outside CI |
+| `make pnr` | synthesis of one instance at `Sets=16` (64 KiB per instance) and its layout under the stock OpenROAD flow from one config (`syn/pnr/config.mk`) and the SDC of `make synth`, outside CI. It stops after global route unless `PNR_STAGE=finish` is given, and `syn/pnr/check_layout.py` fails it on any missing report or unmet figure |
+
+A run of `.ci/run` on a clean clone took about 20 minutes on eight cores. The tools behind each
+step and their versions are listed in `tools/README.rst`. Top-level and
+unit runs of the tag pipeline and the trackers start every flop of the unit from a random value
+drawn from the run's seed.
 
 ## Features
 
@@ -80,16 +94,21 @@ The features below run in `make test`.
 - A snoop engine with the conflict rule table, retry of rejected snoops from the queue entry, and
   snoop responses that never wait for request credits.
 - A credited host link with six channels and `link_active_o`.
-- An ownership unit with the 1,024-region owner table, the six-step flip sequencer, the HBM master
-  for lines of owned regions, and the APB registers described in `doc/interface.rst` and
-  `sw/chc_dcc_regs.h`.
+- An ownership unit with the 1,024-region owner table, the six-step flip sequencer matching the
+  whole window address, the HBM master for lines of owned regions, and the APB registers described
+  in `doc/interface.rst` and `sw/chc_dcc_regs.h`.
 
 The top-level testbench runs four instances against one behavioral home with a directory, a host
 agent, host memory and HBM models, configurable latency (a fixed 120-cycle round trip among its
 modes) and the home rules of `doc/protocol.rst`. A transaction-level model and scoreboard check
 every read, and checkers watch the link and the line states of every agent for the invariants
 (one writer or many readers, no request while the line's writeback is pending, one tracker and
-one table entry per line). Top-level runs start every flop of the instances from a random value.
+one table entry per line). The hot-set runs put 24 to 40 shared lines and private lines of every
+instance on a few aliasing sets of each bank, so that lines are evicted all the time, and each run
+fails unless a miss or a snoop meets a pending writeback at least once per 500 cycles per instance.
+Directed runs (`top.race_*`, `top.own_*`, `top.flip_*`) cover the corner cases of the
+specification and the findings of `doc/design_review.rst`. Hot-set and flip runs also run at
+`Sets=16`, the layout size (suite `top16`).
 
 ## Measured results
 
@@ -99,54 +118,77 @@ one table entry per line). Top-level runs start every flop of the instances from
 | streaming read misses, every victim dirty, 120-cycle round trip | 0.45 lines per cycle | 0.482 | `make test`, run `top.stream_miss_read.1` |
 | streaming write misses, same conditions | 0.45 lines per cycle | 0.482 | `make test`, run `top.stream_miss_write.1` |
 | snoop without conflict, SNP in to SRSP out | 12 cycles | 8 | `make test`, runs `top.snoop_latency.1` and `.2` |
+| race rate in hot-set runs, misses and snoops meeting a pending writeback | one per 500 cycles per instance | one per 49 to 108 cycles | `make test`, runs `top.hot_set.*` and `top16.hot_set.*` |
+| line coverage of `rtl/`, four exclusions | 90% | 100.0% (1,919 of 1,919), 99.5% without exclusions | `make coverage` |
+| branch coverage of `rtl/`, four exclusions | 90% | 99.7% (648 of 650), 99.1% without exclusions | `make coverage` |
+| proofs of trackers and table at eight entries | every proof passes | 19 of 19 tasks pass (k-induction), 234 s with eight jobs | `make formal` |
+| mutants | every row killed, at most two waived | 29 killed, 1 waived (M22) | `make mutants` |
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
-| worst slack, register to register, synthesis estimate after repair, slow corner | met at 333 MHz (3.0 ns) | +4.7 ps | `make synth` |
-| worst slack, register to register, written netlist before buffering | met at 333 MHz (3.0 ns) | -430.3 ps | `make synth` |
-| area, cells, registers | none given | 407,448 um2, 684,386 cells, 152,137 registers | `make synth` |
+| worst slack, register to register, written netlist before buffering, slow corner | met at 333 MHz (3.0 ns) | +118.3 ps | `make synth` |
+| worst slack, register to register, synthesis estimate after repair | met at 333 MHz (3.0 ns) | +94.2 ps | `make synth` |
+| worst slack, input to register, written netlist | met at 333 MHz | +55.5 ps | `make synth` |
+| area, cells, registers | none given | 407,762 um2, 691,611 cells, 152,349 registers | `make synth` |
 | macros | none given | 1,104 of 128x64 and 16 of 64x64 | `make synth` |
+| layout at `Sets=16`, setup and hold slack after global route, WC and BC | no negative slack at 333 MHz | setup -1229.7 ps (WC), +727.0 ps (BC); hold -132.7 ps (WC), -176.5 ps (BC) | `make pnr` |
+| layout at `Sets=16`, router DRC violations | none | 7,298, with unrouted nets | `make pnr PNR_STAGE=finish` |
 
-The synthesis tool spends spare time on area, so its estimate lands near zero when the clock is
-met. The written netlist has no buffers on nets of high fanout, which layout adds, and its figure
-is pessimistic. Sign-off timing needs layout, which is not built yet.
+The written netlist has no buffers on nets of high fanout, which layout adds. The synthesis tool
+spends spare time on area, so the netlist slack moves with equivalent RTL (+39.9 to +126.3 ps
+seen). Sign-off timing needs layout, which is not built yet.
+
+`make model` checks the protocol model (two instances, the home and one line, with evictions,
+snoop conflicts, region claims and releases and a reset) in 1,699,004 states and the pipeline
+model (one bank with two trackers and two table entries) in 1,138,798 states, each with no error
+and each within five minutes. `doc/protocol.rst` says what each model leaves out.
 
 ## Known issues
 
 Each line is a failing check, a missed target or a part not built yet, with its reason.
 
-- Six mutants survive their tests. M18 and M20 (drain tracking of the read path for a flip, in
-  `chc_port_read.sv`) need a flip while reads to the region are in flight at the port, which no
-  test runs yet. M22 (the round-robin advance of the snoop engine's response choice) and M24
-  (`has_data` set on a response sent without a lookup, in `chc_snoop.sv`) are not reached by the
-  smoke and hot-set runs. M28 (the write enable of `IRQ_ENABLE`) and M30 (the error flag cleared at
-  a flip start, in `chc_own_regs.sv`) need register tests. The shares of the port, snoop engine and
-  ownership unit are therefore not in `mutants/enabled.txt`, and CI runs the shares of the
-  primitives, banks, trackers, table and link.
-- Line and branch coverage is not measured (no `make coverage` yet). The top-level testbench
-  compiles under Verilator in about 26 minutes, and the cluster tests with snoop traffic failed
-  there with directory errors in the behavioral home that the simulator does not show. The cause
-  is not found.
-- The written netlist of `make synth` fails timing by up to 430 ps on register-to-register paths
-  (per-ID order heads of the port, the table's and trackers' round-robin picks and free pools),
-  while the synthesis estimate after repair meets 3.0 ns. Layout (`make pnr`), equivalence
-  checking of the netlists and gate-level simulation are not built, so timing is not signed off.
-- Directed top-level tests not written yet: a snoop in the cycle its line enters the table, a miss
-  and a snoop against a posted writeback in both orders with each snoop type, four secondary reads
-  on one tracker with the other banks hitting under R backpressure, reads to a region held in the
-  replay queue during a flip (DR-8), a flip with a multi-beat write burst half issued (DR-14), a
-  read joining a tracker between its fill's S0 and S2 with a full response queue (DR-18), the
-  unexpected-message and reserved-opcode cases, and the cover points of every snoop rule row.
-- A refused claim is checked through the flip status and the home's owner, but the instance's
-  owner table is not read back over APB (DR-15). No test yet checks the reset values, access types
-  and PSLVERR of every register, or `irq_o`.
-- The Murphi models of the message protocol and of one bank pipeline (`make model`) and the
-  SymbiYosys proofs of the trackers and the table at eight entries (`make formal`) are not in the
-  repository yet, so `doc/protocol.rst` reports no model results and no counterexample has become a
-  directed test.
-- The top-level tests run at `Sets=256` only. The layout-size build (`Sets=16`) is linted and read
-  by synthesis lint, and was run by hand but is not in the regression.
-- A flush step compares the region bits of each way but not the window base, so a home line whose
-  address bits [30:21] equal the region is flushed as well. The port holds bursts starting in the
-  region below the flipped one too, and the trackers' and table's drain checks compare only the
-  region bits. Each of these delays or widens a flip but loses no data.
+- Layout fails sign-off. `make pnr` (596,525 cells at `Sets=16`) ends global route with setup
+  slack of -1229.7 ps at WC and hold slack of -132.7 ps at WC and -176.5 ps at BC, and
+  `make pnr PNR_STAGE=finish` stops with 7,298 router DRC violations and unrouted nets. The port
+  delays refer to the clock port, so clock tree synthesis adds about 52,000 hold buffers that
+  crowd the rows, and post-route repair is skipped because it overflowed global route, which
+  leaves slew violations. No GDS is written. Equivalence checking of the netlists and gate-level
+  simulation are not built, so timing is not signed off.
+- The register-to-register margin of +118 ps in the written netlist of `make synth` is thin
+  against the buffers that layout adds.
+- Mutant M22 (the advance of the snoop engine's response arbiter in a cycle without a send) is
+  waived, not killed. It changes only which answered snoop to another line leaves first, an order
+  that the interface leaves free, and eqy finds it not equivalent, so it cannot be proved either.
+- The pipeline model is cut down to finish within five minutes: one cluster operation in the bank
+  at a time, one snoop per run (SnpInv or SnpData), and GrantS only to a RdShared that a write has
+  joined. Two cluster operations on one line in the pipeline, a full replay queue and the
+  victim-register check against evictions in S3 and S4 are not model-checked.
+- `make formal` takes as given that a victim line never has a tracker (a rule of the banks), does
+  not prove that the home answers every request, follows only bits 0 and 511 of line data, and its
+  progress bounds hold only while the link or HBM channel stays ready for the whole bound.
+- Hot-set runs reach a miss or snoop against a pending writeback mostly through host and cluster
+  accesses that chase evictions seen on the link. Without them, seeds 1 and 6 reached one per
+  1,340 and 3,830 cycles per instance, below the one per 500 that the runs require. The rate is
+  checked in the `hot_set` runs only, not in `host_hotset`, `evict_stream` or the reset tests.
+- Some directed runs infer that their race was reached from timing at the ports rather than from
+  the event itself: `top.race_secondaries` (responses meeting after S4), `top.race_fill_snoop`
+  (the fill's lost slot) and `top.race_write_fill_edge` (the write's decide cycle). Their sweeps
+  calibrate at the start and assume no latency jitter from the home.
+- Review finding DR-18 (a read joining a fill's list late with one response-queue place left) is
+  run in the bank testbench only (`bank.rsp_window`), not at the top level.
+- The priority of error causes when several errors land in one cycle is not tested.
+- The directory errors once seen under Verilator in the cluster tests with snoop traffic do not
+  reproduce, with several random start states and both constraint solvers, and their cause was
+  never found. The behavioral home now flags a link sample taken after the device outputs changed.
+- `top.race_write_fill_edge.1` and `.2` fail under Verilator only. Every data check passes, but
+  the check that a write joined its tracker exactly one cycle before the fill fails, because the
+  test estimates the write's decide cycle from a calibration run and under Verilator the estimate
+  jumps from zero to two cycles. Both runs are listed in `dv/known_failures_verilator.txt`, and
+  `make coverage` leaves their coverage out.
+- Coverage exclusions name line numbers. An exclusion that matches no point fails `make coverage`,
+  but one that an RTL edit has moved onto another statement is not caught.
+- Under Verilator, which is two-state, the RAM testbench cannot check that a read during a write
+  returns an unknown word. The simulator runs of `prims.tb_ram` check it.
+- The addition to home rule 9 (snoops already sent for a discarded request are still collected
+  and their data written to memory) comes from the protocol model and has not been checked against
+  the behavioral home.
