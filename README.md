@@ -72,9 +72,9 @@ checking that the tools are installed.
 | `make pnr` | synthesis of one instance at `Sets=16` (64 KiB per instance) and its layout under the stock OpenROAD flow from one config (`syn/pnr/config.mk`) and the SDC of `make synth`, outside CI. It stops after global route unless `PNR_STAGE=finish` is given, and `syn/pnr/check_layout.py` fails it on any missing report or unmet figure |
 
 A run of `.ci/run` on a clean clone took about 20 minutes on eight cores. The tools behind each
-step and their versions are listed in `tools/README.rst`. Top-level and
-unit runs of the tag pipeline and the trackers start every flop of the unit from a random value
-drawn from the run's seed.
+step and their versions are listed in `tools/README.rst`. Top-level and unit runs of the tag
+pipeline and the trackers start every flop of the unit from a random value drawn from the run's
+seed.
 
 ## Features
 
@@ -136,7 +136,7 @@ specification and the findings of `doc/design_review.rst`. Hot-set and flip runs
 
 The written netlist has no buffers on nets of high fanout, which layout adds. The synthesis tool
 spends spare time on area, so the netlist slack moves with equivalent RTL (+39.9 to +126.3 ps
-seen). Sign-off timing needs layout, which is not built yet.
+seen). Sign-off timing needs a layout that passes, which `make pnr` does not reach yet.
 
 `make model` checks the protocol model (two instances, the home and one line, with evictions,
 snoop conflicts, region claims and releases and a reset) in 1,699,004 states and the pipeline
