@@ -71,7 +71,7 @@ checking that the tools are installed.
 | `make synth` | synthesis and timing of one full-size instance, outside CI |
 | `make pnr` | synthesis of one instance at `Sets=16` (64 KiB per instance) and its layout under the stock OpenROAD flow from one config (`syn/pnr/config.mk`) and the SDC of `make synth`, outside CI. It stops after global route unless `PNR_STAGE=finish` is given, and `syn/pnr/check_layout.py` fails it on any missing report or unmet figure |
 
-A run of `.ci/run` on a clean clone took about 20 minutes on eight cores. The tools behind each
+A run of `.ci/run` on a clean clone took about 16 minutes on eight cores. The tools behind each
 step and their versions are listed in `tools/README.rst`. Top-level and unit runs of the tag
 pipeline and the trackers start every flop of the unit from a random value drawn from the run's
 seed.
