@@ -6,7 +6,7 @@ The architecture was reviewed before design work by reading it against the requi
 concrete cases worked step by step: operations that meet on one line, full queues, errors and
 resets in mid-operation, and the budgets. Each fault below was fixed in the architecture before
 the RTL was written. The last column names the runs of ``make test`` that cover it, as suite and test
-name without the seed, and "planned" marks a test that does not exist yet.
+name without the seed.
 
 
 Findings
