@@ -46,3 +46,8 @@ PNR_RUN = mkdir -p $(call PNR_RESULTS,$(1)) && \
   $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) CHC_ROOT=$(CURDIR) \
     WORK_HOME=$(1) OPENROAD_EXE=$$(command -v laypnr) SYNTH_NETLIST_FILES=$(2) \
     -o $(call PNR_RESULTS,$(1))/1_2_yosys.v -o $(call PNR_RESULTS,$(1))/1_2_yosys.sdc $(3)
+
+# gate-level simulation in four states from X, the cell models without their specify blocks;
+# {files} {top} {seed} {threads} {defines} {plusargs} are filled in by dv/gls/run_gls.py
+GLS_RUN := poppy sim --error-exit 1 -nospecify --timescale 1ns/1ps --threads {threads} {defines} \
+  -Irtl -Idv/tb {files} --top {top} --seed {seed} {plusargs}
