@@ -104,27 +104,36 @@ module chc_tb_top;
         .irq_o        (u_link_if.irq)
     );
 
+    chc_link_checker #(.Instance(i)) u_link_checker (.link(u_link_if));
+
+    // a netlist has no tag writes or pipeline signals to watch
+`ifdef CHC_GLS
+    assign tag_obs[i] = '0;
+    assign u_link_if.tag_obs = '0;
+`else
     assign tag_obs[i] = u_dcc.tag_obs;
     assign u_link_if.tag_obs = u_dcc.tag_obs;
-
-    chc_link_checker #(.Instance(i)) u_link_checker (.link(u_link_if));
 
     chc_event_monitor u_events (
         .clk_i (clk),
         .rst_ni(u_link_if.rst_n)
     );
+`endif
   end
 
   // one line per event, summed over the instances
   function automatic void print_events();
+`ifndef CHC_GLS
     for (int unsigned e = 0; g_dcc[0].u_events.name_of(e) != ""; e++) begin
       longint unsigned total;
       total = g_dcc[0].u_events.count_of(e) + g_dcc[1].u_events.count_of(e) +
           g_dcc[2].u_events.count_of(e) + g_dcc[3].u_events.count_of(e);
       $display("EVENT %s %0d", g_dcc[0].u_events.name_of(e), total);
     end
+`endif
   endfunction
 
+`ifndef CHC_GLS
   chc_state_checker #(
       .Sets     (Sets),
       .Instances(Instances)
@@ -133,6 +142,7 @@ module chc_tb_top;
       .rst_ni   (rst_n),
       .tag_obs_i(tag_obs)
   );
+`endif
 
   virtual chc_link_if link_vif[Instances];
   virtual chc_axi_if axi_vif[Instances];
