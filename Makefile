@@ -143,3 +143,22 @@ pnr: $(BUILD)/pnr/synth/chc_dcc.v
 	python3 syn/pnr/check_layout.py --flow $(PNR_DIR)/flow --design asap7/$(PNR_NICKNAME)/base \
 	  --stage $(PNR_STAGE) || status=1; \
 	exit $$status
+
+# one top-level test on the synthesized Sets=16 netlist in all four instances, from X, outside CI
+GLS_TEST ?= hot_set
+GLS_SEED ?= 1
+GLS_PLUSARGS ?= +TIMEOUT=40000
+GLS_JOBS ?= 1
+GLS_TIMEOUT ?= 1800
+GLS_CELLS := $(addprefix $(ASAP7)/verilog/stdcell/, asap7sc7p5t_AO_RVT_TT_201020.v \
+  asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+  asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+GLS_FILES := $(filter %_pkg.sv,$(RTL_FILES)) rtl/chc_macro_models.f dv/gls/chc_dcc_gates.sv \
+  dv/gls/chc_gls_known.sv dv/tb/tb.f
+
+.PHONY: gls
+gls: $(BUILD)/pnr/synth/chc_dcc.v
+	python3 dv/gls/run_gls.py --sim '$(GLS_RUN)' --netlist $< \
+	  --design $(BUILD)/pnr/synth/reports/design.rpt --cells $(GLS_CELLS) --files $(GLS_FILES) \
+	  --test $(GLS_TEST) --seed $(GLS_SEED) --plusargs '$(GLS_PLUSARGS)' --threads $(GLS_JOBS) \
+	  --timeout $(GLS_TIMEOUT) --out $(BUILD)/gls
