@@ -144,8 +144,9 @@ pnr: $(BUILD)/pnr/synth/chc_dcc.v
 	  --stage $(PNR_STAGE) || status=1; \
 	exit $$status
 
-# one top-level test on the synthesized Sets=16 netlist in all four instances, from X, outside CI
-GLS_TEST ?= hot_set
+# top-level tests on the synthesized Sets=16 netlist in all four instances, from X, outside CI.
+# The second test resets one instance in mid-traffic.
+GLS_TESTS ?= hot_set reset_one_instance
 GLS_SEED ?= 1
 GLS_PLUSARGS ?= +TIMEOUT=40000
 GLS_JOBS ?= 1
@@ -158,7 +159,9 @@ GLS_FILES := $(filter %_pkg.sv,$(RTL_FILES)) rtl/chc_macro_models.f dv/gls/chc_d
 
 .PHONY: gls
 gls: $(BUILD)/pnr/synth/chc_dcc.v
-	python3 dv/gls/run_gls.py --sim '$(GLS_RUN)' --netlist $< \
-	  --design $(BUILD)/pnr/synth/reports/design.rpt --cells $(GLS_CELLS) --files $(GLS_FILES) \
-	  --test $(GLS_TEST) --seed $(GLS_SEED) --plusargs '$(GLS_PLUSARGS)' --threads $(GLS_JOBS) \
-	  --timeout $(GLS_TIMEOUT) --out $(BUILD)/gls
+	@status=0; for test in $(GLS_TESTS); do \
+	  python3 dv/gls/run_gls.py --sim '$(GLS_RUN)' --netlist $< \
+	    --design $(BUILD)/pnr/synth/reports/design.rpt --cells $(GLS_CELLS) --files $(GLS_FILES) \
+	    --test $$test --seed $(GLS_SEED) --plusargs '$(GLS_PLUSARGS)' --threads $(GLS_JOBS) \
+	    --timeout $(GLS_TIMEOUT) --out $(BUILD)/gls || status=1; \
+	done; exit $$status
