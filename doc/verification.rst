@@ -153,3 +153,86 @@ themselves sit in the RTL, the checker modules are bound into ``chc_mshr`` and `
 the properties that relate the two units (``WaitOnLiveEntry``, ``WaitWhileInTable``,
 ``RequestAfterWriteback``) sit in the testbench top. The bounds scale with the entry count (128
 and 192 cycles at 64 entries).
+
+
+Gate-level simulation
+=====================
+
+``make gls`` runs top-level tests with the synthesized ``Sets=16`` netlist of ``make pnr`` in
+place of the RTL in all four instances. The netlist is simulated with the ASAP7 cell models and
+the project's own macro models, in four states and with zero delay. No start value is given to
+any flop or macro word, so every one of them starts at X. The testbench is built with
+``+define+CHC_SETS=16 +define+CHC_GLS``.
+
+The scoreboard, the home with its directory, the link checkers and the assertions of the cluster
+AXI interface run as in RTL simulation. A netlist has no internal signals to watch, so the
+``CHC_GLS`` build leaves out the event monitor (no event counts are printed) and the line-state
+checker, which follows the banks' tag writes. The invariant of one writer or many readers across
+instances is therefore not checked in these runs. The RTL's own assertions are not present in a
+netlist either.
+
+Control outputs
+---------------
+
+A checker is bound into every netlist instance. From the first clock edge in reset to the end
+of the run, each control output below must be 0 or 1 at every edge, and 0 at every edge in
+reset. The first X or Z stops the run with the output's name, the instance and the cycle, counted
+from the start and from the release of reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Group
+     - Outputs
+   * - Cluster AXI4 slave
+     - ``s_aw_ready_o``, ``s_w_ready_o``, ``s_b_valid_o``, ``s_ar_ready_o``, ``s_r_valid_o``
+   * - Host link
+     - ``req_valid_o``, ``edat_valid_o``, ``srsp_valid_o``, ``rsp_credit_o``,
+       ``fdat_credit_o``, ``snp_credit_o``, ``link_active_o``
+   * - HBM AXI4 master
+     - ``m_aw_valid_o``, ``m_w_valid_o``, ``m_b_ready_o``, ``m_ar_valid_o``, ``m_r_ready_o``
+   * - APB4 and interrupt
+     - ``apb_pready_o``, ``apb_pslverr_o``, ``irq_o``
+
+While a valid is high, the fields of its payload must be known too: all of ``s_b_o``,
+``req_msg_o``, ``m_aw_o`` and ``m_ar_o``, the ID, response and last flag of ``s_r_o``, the tag of
+``edat_msg_o``, the opcode, data flag and tag of ``srsp_msg_o``, and the strobes and last flag of
+``m_w_o``. Line data and ``apb_prdata_o`` are not checked. Each instance also reports how many
+payload bits are unknown at its first clock edge, and a run in which that count is zero fails,
+because it did not start from X.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 14 48
+
+   * - Test, seed 1
+     - Cycles
+     - Run time
+     - Result
+   * - ``hot_set``
+     - 12,590
+     - 116 s
+     - Passes. 9,509 reads checked, 2,249 evictions, 2,695 snoops, 655 races against a pending
+       writeback. Every control output known in all four instances.
+   * - ``reset_one_instance``
+     - 4,957
+     - 79 s
+     - Passes. One instance is reset in mid-traffic and every control output stays known
+       through that reset.
+
+The run times are of one simulator thread, measured by ``make gls``, which runs both tests in
+3.4 minutes. That does not include the netlist synthesis that ``make gls`` starts when the netlist
+is missing or older than the RTL (about 1.5 minutes with ``JOBS=2``).
+
+Both checks were shown to fail on planted faults in copies of the netlist. With the driver of
+``s_b_valid_o`` replaced by X, the run stopped at the first clock edge in reset with that output
+named. With bit 7 of the R data tied to 0, the scoreboard reported 4,016 wrong reads and the test
+failed.
+
+The runs do not cover timing. Cell delays and timing checks are off, no SDF is read, and the
+routed netlist is not simulated because layout does not finish. Only the ``Sets=16`` netlist is
+simulated.
