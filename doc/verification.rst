@@ -228,10 +228,21 @@ The run times are of one simulator thread, measured by ``make gls``, which runs 
 3.4 minutes. That does not include the netlist synthesis that ``make gls`` starts when the netlist
 is missing or older than the RTL (about 1.5 minutes with ``JOBS=2``).
 
-Both checks were shown to fail on planted faults in copies of the netlist. With the driver of
-``s_b_valid_o`` replaced by X, the run stopped at the first clock edge in reset with that output
-named. With bit 7 of the R data tied to 0, the scoreboard reported 4,016 wrong reads and the test
-failed.
+Both checks were shown to fail on planted faults in copies of the netlist, each run once on
+``hot_set``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Fault in the copy
+     - Result
+   * - Driver of ``s_b_valid_o`` replaced by X
+     - Stopped at the first clock edge in reset, ``s_b_valid_o`` named
+   * - Flop of ``link_active_o`` replaced by one without reset
+     - Stopped at the first clock edge in reset, ``link_active_o`` named
+   * - Bit 7 of the R data tied to 0
+     - Test failed, 4,016 wrong reads reported by the scoreboard
 
 The runs do not cover timing. Cell delays and timing checks are off, no SDF is read, and the
 routed netlist is not simulated because layout does not finish. Only the ``Sets=16`` netlist is
