@@ -7,6 +7,97 @@ typedef enum int {
   RaceTag
 } race_event_e;
 
+// internal events of the instances, sent by chc_event_monitor while a race test asks for them.
+// Cycles are counted by the monitor from the start of simulation, so they compare only with one
+// another, not with the link cycles of chc_race_monitor.
+typedef enum int {
+  RtlFillOffer,
+  RtlFillLost,
+  RtlFillStart,
+  RtlFillDecide,
+  RtlSnoopStart,
+  RtlMerge,
+  RtlRspPush,
+  RtlRspMeet
+} rtl_event_e;
+
+typedef struct {
+  rtl_event_e kind;
+  longint cycle;
+  int bank;
+  int tracker;
+  bit write;
+  bit fill;
+  line_t line;
+  int count;
+  int banks;
+} rtl_event_t;
+
+class chc_rtl_trace;
+  static bit enabled;
+  static rtl_event_t events[Devices][$];
+
+  static function void add(int dev, rtl_event_t entry);
+    if (enabled && dev >= 0 && dev < Devices) events[dev].push_back(entry);
+  endfunction
+
+  static function void clear(int dev);
+    events[dev].delete();
+  endfunction
+
+  // events of one kind and bank (any bank when negative), for one tracker when not negative
+  static function void find(int dev, rtl_event_e kind, int bank, int tracker,
+                            ref rtl_event_t found[$]);
+    found.delete();
+    for (int i = 0; i < events[dev].size(); i++) begin
+      if (events[dev][i].kind != kind) continue;
+      if (bank >= 0 && events[dev][i].bank != bank) continue;
+      if (tracker >= 0 && events[dev][i].tracker != tracker) continue;
+      found.push_back(events[dev][i]);
+    end
+  endfunction
+
+  static function string describe(rtl_event_t entry);
+    case (entry.kind)
+      RtlFillOffer:
+      return $sformatf("fill of tracker %0d offered to bank %0d", entry.tracker, entry.bank);
+      RtlFillLost:
+      return $sformatf(
+          "fill of tracker %0d lost S0 of bank %0d to a snoop", entry.tracker, entry.bank
+      );
+      RtlFillStart:
+      return $sformatf("fill of tracker %0d enters S0 of bank %0d", entry.tracker, entry.bank);
+      RtlFillDecide:
+      return $sformatf("fill of tracker %0d decides in bank %0d", entry.tracker, entry.bank);
+      RtlSnoopStart: return $sformatf("snoop of %h enters S0 of bank %0d", entry.line, entry.bank);
+      RtlMerge:
+      return $sformatf(
+          "secondary %s merged into tracker %0d in bank %0d",
+          entry.write ? "write" : "read",
+          entry.tracker,
+          entry.bank
+      );
+      RtlRspPush:
+      return $sformatf(
+          "bank %0d S4 queues %0d responses%s",
+          entry.bank,
+          entry.count,
+          entry.fill ? $sformatf(
+              " of the fill of tracker %0d", entry.tracker
+          ) : ""
+      );
+      default:
+      return $sformatf(
+          "fill responses of tracker %0d in bank %0d meet banks %b on the bus",
+          entry.tracker,
+          entry.bank,
+          entry.banks[Banks-1:0]
+      );
+    endcase
+  endfunction
+
+endclass
+
 // one message or tag write seen at an instance
 class chc_race_event;
   race_event_e kind;
@@ -359,6 +450,19 @@ virtual class chc_race_test extends chc_home_test;
     ok = op.done;
     if (!ok) fail($sformatf("%s did not finish within %0d cycles", what, limit));
   endtask
+
+  // the internal events of the last trial, for a race that was not reached
+  function void show_trace();
+    for (int i = 0; i < chc_rtl_trace::events[inst].size(); i++)
+    $display(
+        "%s: cycle %0d, %s",
+        name,
+        chc_rtl_trace::events[inst][i].cycle,
+        chc_rtl_trace::describe(
+            chc_rtl_trace::events[inst][i]
+        )
+    );
+  endfunction
 
   task wait_cycles_until(longint cycle);
     while (monitor.now < cycle) home.wait_cycles(1);
@@ -1514,7 +1618,9 @@ class chc_test_race_secondaries extends chc_race_test;
     super.new(home, "race_secondaries");
   endfunction
 
-  task round(int number, output bit reached);
+  // The grant is released after release_at hits have been started. shift is how many hits
+  // later the release should come to put the fill in the middle of the stream.
+  task round(int number, int release_at, output bit reached, output int shift);
     addr_t missed = set_line(0, 160 + number, 0);
     addr_t hits[$];
     chc_race_op primary[$];
@@ -1524,16 +1630,25 @@ class chc_test_race_secondaries extends chc_race_test;
     chc_race_event request;
     chc_race_event go;
     chc_race_event data;
+    rtl_event_t pushes[$];
+    rtl_event_t fill_push[$];
+    rtl_event_t meets[$];
     longint start_cycle;
-    longint release_cycle;
+    longint pushed;
     longint ready;
-    longint first_hit = 0;
-    longint last_hit = 0;
+    int tracker;
+    int nearby;
+    int met;
+    int hits_before;
+    int hits_after;
     bit ok;
 
     reached = 0;
-    for (int bank = 1; bank < Banks; bank++) begin
-      for (int i = 0; i < 8; i++) begin
+    shift   = 0;
+
+    // hit lines of banks 1 to 3, taken in turn so that every bank answers every third cycle
+    for (int i = 0; i < 8; i++) begin
+      for (int bank = 1; bank < Banks; bank++) begin
         data_t data;
         hits.push_back(set_line(bank, 160 + number, i));
         cluster_read(inst, hits[$], data);
@@ -1557,18 +1672,19 @@ class chc_test_race_secondaries extends chc_race_test;
       fail("no request for the missed line");
       return;
     end
+    tracker = int'(request.req.tag);
     if (monitor.count_req(inst, line_of(missed)) != 1)
       fail($sformatf("%0d requests for one line", monitor.count_req(inst, line_of(missed))));
     foreach (primary[i])
       if (primary[i].done) fail("a read of the missed line ended before its fill");
 
     // hits in the other banks, one a cycle, with the fill released in the middle
+    chc_rtl_trace::clear(inst);
     for (int i = 0; i < 60; i++) begin
       start_read(inst, hits[i%hits.size()], op);
       others.push_back(op);
       other_lines.push_back(hits[i%hits.size()]);
-      if (i == 20) begin
-        release_cycle = monitor.now;
+      if (i == release_at) begin
         home.hold_grants[inst] = 0;
         home.release_grant(inst, line_of(missed));
       end
@@ -1586,7 +1702,7 @@ class chc_test_race_secondaries extends chc_race_test;
     end
     cluster.set_r_ready(inst, 100);
 
-    // hits were issued on every cycle around the fill's GO and data
+    // no read of the missed line ended before its GO and data were in
     go   = monitor.find_rsp(inst, RspGo, request.req.tag, request.cycle);
     data = monitor.find_fdat(inst, request.req.tag, request.cycle);
     if (go == null || data == null) begin
@@ -1594,27 +1710,74 @@ class chc_test_race_secondaries extends chc_race_test;
       return;
     end
     ready = go.cycle > data.cycle ? go.cycle : data.cycle;
-    first_hit = others[0].t_start;
-    last_hit = others[$].t_start;
     foreach (primary[i])
       if (primary[i].t_end <= ready) fail("a read of the missed line ended early");
-    $display("%s: round %0d, fill ready at %0d, hits issued from %0d to %0d", name, number, ready,
-             first_hit, last_hit);
-    reached = first_hit + 10 <= ready && ready + 10 <= last_hit;
+
+    // the fill's five responses entered the queue of bank 0 in S4
+    chc_rtl_trace::find(inst, RtlRspPush, 0, tracker, pushes);
+    foreach (pushes[i]) if (pushes[i].fill) fill_push.push_back(pushes[i]);
+    if (fill_push.size() != 1 || fill_push[0].count != Secondaries + 1) begin
+      fail($sformatf(
+           "round %0d: %0d fills of tracker %0d, %0d responses in the first",
+           number,
+           fill_push.size(),
+           tracker,
+           fill_push.size() != 0 ? fill_push[0].count : 0
+           ));
+      return;
+    end
+    pushed = fill_push[0].cycle;
+
+    // banks 1 to 3 reached S4 in the three cycles after it, and their responses met the fill's
+    // on the response bus
+    nearby = 0;
+    hits_before = 0;
+    hits_after = 0;
+    for (int bank = 1; bank < Banks; bank++) begin
+      bit near;
+      chc_rtl_trace::find(inst, RtlRspPush, bank, -1, pushes);
+      foreach (pushes[i]) begin
+        if (pushes[i].cycle > pushed && pushes[i].cycle <= pushed + 3) near = 1;
+        if (pushes[i].cycle < pushed) hits_before++;
+        if (pushes[i].cycle > pushed) hits_after++;
+      end
+      nearby |= int'(near) << bank;
+    end
+    chc_rtl_trace::find(inst, RtlRspMeet, 0, tracker, meets);
+    met = 0;
+    foreach (meets[i]) met |= meets[i].banks;
+    $display(
+        "%s: round %0d, release after hit %0d, fill of tracker %0d in S4 after %0d hits, before %0d",
+        name, number, release_at, tracker, hits_before, hits_after);
+    $display("%s: round %0d, banks %b in S4 within 3 cycles after it, banks %b met it on the bus",
+             name, number, nearby[Banks-1:0], met[Banks-1:0]);
+    reached = nearby == 'b1110 && met == 'b1110;
+    if (!reached) shift = (hits_after - hits_before) / 2;
+    if (!reached && shift == 0) shift = 1;
     wait_quiet();
   endtask
 
   task body();
     int count = 0;
+    int number = 0;
+    int release_at = 20;
     start();
-    for (int number = 0; number < 4; number++) begin
-      bit reached;
-      round(number, reached);
+    chc_rtl_trace::enabled = 1;
+    for (int round_index = 0; round_index < 4; round_index++) begin
+      bit reached = 0;
+      for (int tries = 0; tries < 3 && !reached; tries++) begin
+        int shift;
+        round(number++, release_at, reached, shift);
+        release_at = release_at + shift < 5 ? 5 : release_at + shift > 50 ? 50 : release_at + shift;
+      end
       count += reached;
     end
     read_back();
     $display("%s: %0d of 4 fills met a stream of hits", name, count);
-    if (count != 4) fail($sformatf("only %0d of 4 fills met a stream of hits", count));
+    if (count != 4) begin
+      show_trace();
+      fail($sformatf("only %0d of 4 fills met a stream of hits", count));
+    end
     home.print_stats();
   endtask
 
@@ -1629,27 +1792,32 @@ class chc_test_race_fill_snoop extends chc_race_test;
     super.new(home, "race_fill_snoop");
   endfunction
 
-  // the snoop is started offset cycles after both grants are released
-  task trial(int number, int offset);
+  // The snoop is started offset cycles after both grants are released. shift is how many cycles
+  // later the snoop must enter S0 of bank 0 to meet the first offer of the bank 0 fill, and 0
+  // once it met it.
+  task trial(int number, int offset, output int shift);
     addr_t snooped = set_line(0, 220 + number, 1);
     addr_t first = set_line(0, 180 + number, 2);
     addr_t second = set_line(1, 180 + number, 2);
+    addr_t missed[2] = '{first, second};
     chc_race_op reads[2];
     chc_race_op host;
     chc_race_event requests[2];
-    chc_race_event gos[2];
-    chc_race_event datas[2];
-    chc_race_event fills[2];
-    chc_race_event snoop_tag;
     chc_race_event snoop;
     chc_race_event answer;
-    addr_t missed[2] = '{first, second};
+    rtl_event_t offers[$];
+    rtl_event_t lost[$];
+    rtl_event_t starts[2][$];
+    rtl_event_t snoops[$];
+    rtl_event_t found[$];
     longint start_cycle;
-    longint ready;
+    longint late;
+    longint other;
     data_t data;
     string what = $sformatf("trial %0d (offset %0d)", number, offset);
     bit ok;
 
+    shift = 0;
     cluster_read(inst, snooped, data);
     void'(value_of(snooped));
     wait_quiet();
@@ -1664,6 +1832,7 @@ class chc_test_race_fill_snoop extends chc_race_test;
       end
     end
     home.wait_cycles(10);
+    chc_rtl_trace::clear(inst);
 
     fork
       begin
@@ -1687,55 +1856,62 @@ class chc_test_race_fill_snoop extends chc_race_test;
     wait_answer(inst, line_of(snooped), start_cycle, 1, snoop, answer);
     check_answer(answer, what, SrspRspI, 1'b0, '0);
 
-    foreach (missed[i]) begin
-      gos[i]   = monitor.find_rsp(inst, RspGo, requests[i].req.tag, requests[i].cycle);
-      datas[i] = monitor.find_fdat(inst, requests[i].req.tag, requests[i].cycle);
-      fills[i] = monitor.find_tag(inst, line_of(missed[i]), requests[i].cycle, int'(StE));
-      if (gos[i] == null || datas[i] == null || fills[i] == null) begin
-        fail($sformatf("%s: GO, data or fill of %h not seen", what, missed[i]));
-        return;
-      end
-    end
-    snoop_tag = monitor.find_tag(inst, line_of(snooped), start_cycle, int'(StI));
-    if (snoop_tag == null) begin
-      fail($sformatf("%s: the snoop wrote no tag", what));
+    // the snoop and both fills as S0 of their banks saw them
+    chc_rtl_trace::find(inst, RtlFillOffer, 0, int'(requests[0].req.tag), offers);
+    chc_rtl_trace::find(inst, RtlFillLost, 0, int'(requests[0].req.tag), lost);
+    foreach (missed[i])
+      chc_rtl_trace::find(inst, RtlFillStart, i, int'(requests[i].req.tag), starts[i]);
+    chc_rtl_trace::find(inst, RtlSnoopStart, 0, -1, found);
+    foreach (found[i]) if (found[i].line == line_of(snooped)) snoops.push_back(found[i]);
+    if (offers.size() == 0 || starts[0].size() != 1 || starts[1].size() != 1 || snoops.size() == 0)
+    begin
+      fail($sformatf(
+           "%s: bank 0 fill offered %0d and started %0d times, bank 1 fill started %0d",
+           what,
+           offers.size(),
+           starts[0].size(),
+           starts[1].size()
+           ));
+      if (snoops.size() == 0) fail($sformatf("%s: the snoop never entered S0", what));
       return;
     end
-    ready = gos[0].cycle > datas[0].cycle ? gos[0].cycle : datas[0].cycle;
-    $display(
-        "%s: %s, fill 0 ready at %0d decided at %0d, fill 1 decided at %0d, snoop decided at %0d",
-        name, what, ready, fills[0].cycle, fills[1].cycle, snoop_tag.cycle);
-    fill_wait.push_back(fills[0].cycle - ready);
-    snoop_lead.push_back(fills[0].cycle - snoop_tag.cycle);
-    fill_gap.push_back(fills[1].cycle - fills[0].cycle);
+
+    // the bank 0 fill lost its slot to the snoop and then entered S0 next to the bank 1 fill
+    late  = starts[0][0].cycle;
+    other = starts[1][0].cycle;
+    $display("%s: %s, snoop in S0 at %0d, bank 0 fill offered at %0d%s and in S0 at %0d", name,
+             what, snoops[0].cycle, offers[0].cycle, lost.size() != 0 ? $sformatf
+             (", lost S0 at %0d", lost[0].cycle) : "", late);
+    $display("%s: %s, bank 1 fill in S0 at %0d", name, what, other);
+    if (lost.size() != 0 && lost[0].cycle == snoops[0].cycle && late > lost[0].cycle &&
+        (late - other == 1 || other - late == 1) &&
+        (late == lost[0].cycle + 1 || other == lost[0].cycle + 1)) begin
+      reached++;
+    end else begin
+      // a snoop that met the offer lost to a fill that had the turn, so it moves on a cycle
+      shift = lost.size() == 0 ? int'(offers[0].cycle - snoops[0].cycle) : 1;
+      if (shift == 0) shift = 1;
+    end
     wait_quiet();
   endtask
 
-  longint fill_wait [$];
-  longint snoop_lead[$];
-  longint fill_gap  [$];
-
-  // the bank 0 fill came later than it does alone, right behind the snoop, next to the other fill
-  function int displaced();
-    longint fastest = fill_wait[0];
-    int count = 0;
-    foreach (fill_wait[i]) if (fill_wait[i] < fastest) fastest = fill_wait[i];
-    foreach (fill_wait[i]) begin
-      if (fill_wait[i] > fastest && snoop_lead[i] > 0 && snoop_lead[i] <= 3 &&
-          fill_gap[i] >= -2 && fill_gap[i] <= 2)
-        count++;
-    end
-    return count;
-  endfunction
-
   task body();
+    int offset = 0;
+    int shift;
     start();
-    for (int offset = -8; offset <= 8; offset++) trial(offset + 8, offset);
-    reached = displaced();
+    chc_rtl_trace::enabled = 1;
+    for (int number = 0; number < 16 && reached < 2; number++) begin
+      trial(number, offset, shift);
+      offset += shift;
+    end
     read_back();
     $display("%s: %0d snoops took the slot of a ready fill beside a fill of another bank", name,
              reached);
-    if (reached == 0) fail("no snoop took the slot of a ready fill beside a fill of another bank");
+    if (reached < 2) begin
+      show_trace();
+      fail($sformatf(
+           "%0d snoops took the slot of a ready fill beside a fill of another bank", reached));
+    end
     home.print_stats();
   endtask
 
@@ -2200,40 +2376,19 @@ endclass
 // a partial write that joins a miss in the last cycles before its fill reads the line
 class chc_test_race_write_fill_edge extends chc_race_test;
 
-  longint write_to_tag;
-  longint release_to_fill;
-  int merged_close[2];
+  // writes that joined their tracker, by cycles from the write's decide to the fill's decide
+  int merged_at[int];
 
   function new(chc_home home);
     super.new(home, "race_write_fill_edge");
   endfunction
 
-  // how long a write takes to its tag write, from a hit on an E line
-  task calibrate(output bit ok);
-    addr_t addr = set_line(3, 250, 7);
-    chc_race_op op;
-    chc_race_event upgrade;
-    data_t data;
-    longint start_cycle;
-    cluster_read(inst, addr, data);
-    wait_quiet();
-    start_cycle = monitor.now;
-    start_write(inst, addr, 1, op);
-    wait_done(op, 1000, "write hit", ok);
-    if (!ok) return;
-    upgrade = monitor.find_tag(inst, line_of(addr), start_cycle, int'(StM));
-    if (upgrade == null) begin
-      fail("a write hit on an E line wrote no tag");
-      ok = 0;
-      return;
-    end
-    write_to_tag = upgrade.cycle - start_cycle;
-    wait_quiet();
-  endtask
-
-  // the write is started offset cycles after the grant is released
-  task trial(int number, int offset);
-    addr_t addr = set_line(number % Banks, 200 + number, 7);
+  // The write is started offset cycles after the grant is released. distance is the fill's
+  // decide cycle less that of the write that joined its tracker, or 0 when the write came after
+  // the fill.
+  task trial(int number, int offset, output int distance);
+    int bank = number % Banks;
+    addr_t addr = set_line(bank, 200 + number % 48, 7 + number / 48);
     line_t line = line_of(addr);
     data_t original = value_of(addr);
     chc_race_op read;
@@ -2241,14 +2396,16 @@ class chc_test_race_write_fill_edge extends chc_race_test;
     chc_race_op later;
     chc_race_event request;
     chc_race_event fill;
+    rtl_event_t merges[$];
+    rtl_event_t decides[$];
+    rtl_event_t write_merge[$];
     longint start_cycle = monitor.now;
-    longint release_cycle;
-    longint write_cycle;
-    longint lead;
+    int tracker;
     string what = $sformatf("trial %0d (offset %0d)", number, offset);
     bit merged;
     bit ok;
 
+    distance = 0;
     home.hold_grants[inst] = 1;
     start_read(inst, addr, read);
     wait_req(inst, line, start_cycle, 200, request);
@@ -2256,17 +2413,17 @@ class chc_test_race_write_fill_edge extends chc_race_test;
       fail($sformatf("%s: no request", what));
       return;
     end
+    tracker = int'(request.req.tag);
     home.wait_cycles(10);
+    chc_rtl_trace::clear(inst);
     fork
       begin
         if (offset < 0) home.wait_cycles(-offset);
-        release_cycle = monitor.now;
         home.hold_grants[inst] = 0;
         home.release_grant(inst, line);
       end
       begin
         if (offset > 0) home.wait_cycles(offset);
-        write_cycle = monitor.now;
         start_write(inst, addr, 1, write);
       end
     join
@@ -2274,6 +2431,27 @@ class chc_test_race_write_fill_edge extends chc_race_test;
     wait_done(write, 2000, "write", ok);
     if (!ok) return;
     if (write.err) fail($sformatf("%s: write answered SLVERR", what));
+
+    // the write's decide and the fill's, seen inside the bank
+    chc_rtl_trace::find(inst, RtlFillDecide, bank, tracker, decides);
+    chc_rtl_trace::find(inst, RtlMerge, bank, tracker, merges);
+    foreach (merges[i])
+      if (merges[i].write && merges[i].line == line) write_merge.push_back(merges[i]);
+    if (decides.size() != 1 || write_merge.size() > 1) begin
+      fail($sformatf(
+           "%s: %0d fills of tracker %0d and %0d writes joining it",
+           what,
+           decides.size(),
+           tracker,
+           write_merge.size()
+           ));
+      return;
+    end
+    if (write_merge.size() == 1) begin
+      distance = int'(decides[0].cycle - write_merge[0].cycle);
+      if (distance <= 0)
+        fail($sformatf("%s: write joined tracker %0d after its fill", what, tracker));
+    end
 
     // a fill that leaves M merged the write, and its read returns the merged line
     fill = monitor.find_tag(inst, line, request.cycle);
@@ -2286,33 +2464,66 @@ class chc_test_race_write_fill_edge extends chc_race_test;
     merged = fill.tag.state == StM;
     if (!merged && fill.tag.state != StE)
       fail($sformatf("%s: fill left state %s", what, fill.tag.state.name()));
+    if (merged != (write_merge.size() == 1))
+      fail($sformatf(
+           "%s: fill left %s, but the write %s its tracker",
+           what,
+           fill.tag.state.name(),
+           merged ? "did not join" : "joined"
+           ));
     check_read(read, addr, merged ? value_of(addr) : original, what);
     start_read(inst, addr, later);
     wait_done(later, 2000, "later read", ok);
     if (!ok) return;
     check_read(later, addr, value_of(addr), what);
-    if (number == 0) release_to_fill = fill.cycle - release_cycle;
-    lead = fill.cycle - (write_cycle + write_to_tag);
-    $display("%s: %s, fill decided %s at %0d, write decided near %0d", name, what,
-             fill.tag.state.name(), fill.cycle, write_cycle + write_to_tag);
-    if (merged && (lead == 1 || lead == 2)) merged_close[lead-1]++;
+    if (distance > 0) begin
+      merged_at[distance]++;
+      $display("%s: %s, write joined tracker %0d %0d cycles before the fill decided %s", name,
+               what, tracker, distance, fill.tag.state.name());
+    end else begin
+      $display("%s: %s, write came after the fill of tracker %0d", name, what, tracker);
+    end
     wait_quiet();
   endtask
 
+  // A write that decides two cycles before the fill is written by S4 in the cycle in which the
+  // fill reads the row, and three cycles before it is written one cycle ahead of that read. One
+  // cycle cannot occur, because a fill does not enter S0 behind an operation of its set in S1.
   task body();
-    bit ok;
+    int targets[2] = '{2, 3};
+    int number = 0;
+    int offset = -30;
+    int distance;
+
     start();
-    calibrate(ok);
-    if (!ok) return;
-    trial(0, 60);
-    for (int target = -1; target <= 5; target++)
-      trial(target + 2, int'(release_to_fill) - int'(write_to_tag) - target);
+    chc_rtl_trace::enabled = 1;
+    trial(number++, 60, distance);
+    if (distance != 0) fail("a write started 60 cycles after the grant joined the tracker");
+    trial(number++, offset, distance);
+    if (distance == 0) begin
+      fail("a write started 30 cycles before the grant did not join the tracker");
+      return;
+    end
+
+    // each trial moves the write by its distance from the target, as seen in the last one
+    foreach (targets[t]) begin
+      for (int tries = 0; tries < 10 && !merged_at.exists(targets[t]); tries++) begin
+        offset += distance > 0 ? distance - targets[t] : -2;
+        trial(number++, offset, distance);
+      end
+      if (!merged_at.exists(targets[t])) begin
+        show_trace();
+        fail($sformatf("no write joined its tracker %0d cycles before the fill", targets[t]));
+      end
+    end
     read_back();
-    // the fill reads the row that the write's S4 writes in the same cycle or one cycle earlier
-    $display("%s: writes merged one cycle (%0d) and two cycles (%0d) before their fill", name,
-             merged_close[0], merged_close[1]);
-    if (merged_close[0] == 0 || merged_close[1] == 0)
-      fail("no write joined its tracker one or two cycles before the fill");
+    foreach (merged_at[gap])
+      $display(
+          "%s: %0d writes joined their tracker %0d cycles before the fill",
+          name,
+          merged_at[gap],
+          gap
+      );
     home.print_stats();
   endtask
 
