@@ -4,7 +4,8 @@
 A source line counts once, however many instances and coverage points hold it,
 and is hit when any of them ran. A branch is a coverage point other than a plain
 block (if, else, case item, either arm of ?:), merged over instances. Every
-exclusion must match a point and give a reason.
+exclusion must match a point, quote a fragment of each of its source lines as
+that line now reads, and give a reason.
 """
 
 import argparse
@@ -50,21 +51,58 @@ def shipped(path, root):
     return path if keep else None
 
 
+EXCLUSION_FORM = 'rtl/FILE:LINE[-LINE][:KIND] "TEXT"... reason'
+EXCLUSION = re.compile(r'^(rtl/\S+):(\d+)(?:-(\d+))?(?::(\w+))?\s+((?:"[^"]*"\s+)+)(\S.*)$')
+
+
 def read_exclusions(path):
     exclusions = {}
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
-            text = text.split("#", 1)[0].strip()
-            if not text:
+            text = text.strip()
+            if not text or text.startswith("#"):
                 continue
-            match = re.match(r"^(rtl/\S+):(\d+)(?:-(\d+))?(?::(\w+))?\s+(\S.*)$", text)
+            match = EXCLUSION.match(text)
             if not match:
-                sys.exit(f"{path}:{number}: expected 'rtl/FILE:LINE[-LINE][:KIND] reason'")
-            entry = dict(reason=match.group(5), where=f"{path}:{number}", used=False)
+                sys.exit(f"{path}:{number}: expected '{EXCLUSION_FORM}'")
             first = int(match.group(2))
-            for line in range(first, int(match.group(3) or first) + 1):
+            last = int(match.group(3) or first)
+            fragments = re.findall(r'"([^"]*)"', match.group(5))
+            if last < first or len(fragments) != last - first + 1 or not all(fragments):
+                sys.exit(f"{path}:{number}: one non-empty fragment is needed for each line")
+            entry = dict(
+                reason=match.group(6),
+                where=f"{path}:{number}",
+                number=number,
+                used=False,
+                file=match.group(1),
+                text=dict(zip(range(first, last + 1), fragments)),
+            )
+            for line in range(first, last + 1):
                 exclusions[match.group(1), line, match.group(4)] = entry
     return exclusions
+
+
+def moved_exclusions(exclusions, root):
+    """Exclusions whose lines no longer hold the quoted text, as messages."""
+    messages = []
+    entries = {id(e): e for e in exclusions.values()}.values()
+    for entry in sorted(entries, key=lambda e: e["number"]):
+        path = os.path.join(root, entry["file"])
+        try:
+            with open(path, errors="replace") as handle:
+                source = handle.read().split("\n")
+        except OSError as error:
+            messages.append(f"coverage: cannot read {entry['file']} ({entry['where']}): {error}")
+            continue
+        for line, fragment in entry["text"].items():
+            held = source[line - 1] if line <= len(source) else ""
+            if fragment not in held:
+                messages.append(
+                    f"coverage: {entry['file']}:{line} no longer holds \"{fragment}\" "
+                    f"({entry['where']}), it reads \"{held.strip()}\""
+                )
+    return messages
 
 
 def excluded(exclusions, path, line, kind):
@@ -123,6 +161,9 @@ def main():
     stale = sorted({e["where"] for e in exclusions.values() if not e["used"]})
     for where in stale:
         print(f"coverage: exclusion matches no coverage point ({where})")
+    moved = moved_exclusions(exclusions, args.root)
+    for message in moved:
+        print(message)
 
     per_file = collections.defaultdict(lambda: [0, 0, 0, 0, [], []])
     for (path, line), count in lines.items():
@@ -169,7 +210,7 @@ def main():
                     out.write(f"{path} branches {' '.join(ordered)}\n")
         print(f"missed lines and branches: {args.missed}")
 
-    ok = line_pct >= args.min_line and branch_pct >= args.min_branch and not stale
+    ok = line_pct >= args.min_line and branch_pct >= args.min_branch and not stale and not moved
     print(
         f"coverage: line {line_pct:.1f}% (target {args.min_line:.0f}%), "
         f"branch {branch_pct:.1f}% (target {args.min_branch:.0f}%): {'passed' if ok else 'FAILED'}"
