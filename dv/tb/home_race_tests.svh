@@ -1796,9 +1796,9 @@ class chc_test_race_fill_snoop extends chc_race_test;
   // later the snoop must enter S0 of bank 0 to meet the first offer of the bank 0 fill, and 0
   // once it met it.
   task trial(int number, int offset, output int shift);
-    addr_t snooped = set_line(0, 220 + number, 1);
-    addr_t first = set_line(0, 180 + number, 2);
-    addr_t second = set_line(1, 180 + number, 2);
+    addr_t snooped = set_line(0, 220 + number % 32, 1 + 2 * (number / 32));
+    addr_t first = set_line(0, 180 + number % 32, 2 + 2 * (number / 32));
+    addr_t second = set_line(1, 180 + number % 32, 2 + 2 * (number / 32));
     addr_t missed[2] = '{first, second};
     chc_race_op reads[2];
     chc_race_op host;
@@ -1898,11 +1898,15 @@ class chc_test_race_fill_snoop extends chc_race_test;
   task body();
     int offset = 0;
     int shift;
+    longint aimed = 0;
     start();
     chc_rtl_trace::enabled = 1;
-    for (int number = 0; number < 16 && reached < 2; number++) begin
+    // The fill and the snoop both carry the home's latency jitter, which a trial can miss by, so
+    // the offset follows the mean of the offsets that the trials asked for rather than the last.
+    for (int number = 0; number < 48 && reached < 2; number++) begin
       trial(number, offset, shift);
-      offset += shift;
+      aimed += offset + shift;
+      offset = int'($floor(real'(aimed) / real'(number + 1) + 0.5));
     end
     read_back();
     $display("%s: %0d snoops took the slot of a ready fill beside a fill of another bank", name,
@@ -2505,9 +2509,10 @@ class chc_test_race_write_fill_edge extends chc_race_test;
       return;
     end
 
-    // each trial moves the write by its distance from the target, as seen in the last one
+    // Each trial moves the write by its distance from the target, as seen in the last one. Home
+    // latency jitter moves the fill from trial to trial, so a target can take many trials.
     foreach (targets[t]) begin
-      for (int tries = 0; tries < 10 && !merged_at.exists(targets[t]); tries++) begin
+      for (int tries = 0; tries < 24 && !merged_at.exists(targets[t]); tries++) begin
         offset += distance > 0 ? distance - targets[t] : -2;
         trial(number++, offset, distance);
       end
