@@ -42,8 +42,9 @@ Findings
        other arrays follow the same rule.
      - Bank unit runs ``bank.gaps`` (same-line operations 0, 1 and 2 cycles apart) on RAM models
        that return X on a collision, and ``prims.ram`` for the collision itself. Top-level run
-       ``top.race_write_fill_edge`` (a partial write joins its miss one and two cycles before the
-       fill).
+       ``top.race_write_fill_edge`` (a partial write joins its tracker in S2 two and three cycles
+       before the fill's decide cycle, seen on the pipeline's own events. One cycle cannot occur,
+       because a fill does not enter S0 while its set is in S1).
    * - DR-3
      - Forwarding the tag row to S1 straight from the decide logic of S2 puts the searches and the
        16-way compare in one path of about 3.3 ns against a 3.0 ns clock.
