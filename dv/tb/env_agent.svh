@@ -103,8 +103,10 @@ class chc_axi_agent;
   function void submit(chc_axi_txn t, bit first = 0);
     t.uid = next_uid++;
     t.slverr.delete();
-    for (int unsigned n = 0; n < t.beats(); n++)
-    t.slverr.push_back(t.illegal || model.slverr_for(inst, t.beat_line(n)));
+    if (t.expected_slverr.size() == t.beats()) t.slverr = t.expected_slverr;
+    else
+      for (int unsigned n = 0; n < t.beats(); n++)
+      t.slverr.push_back(t.illegal || model.slverr_for(inst, t.beat_line(n)));
     if (t.write) begin
       aw_q.push_back(t);
       w_q.push_back(t);
@@ -201,8 +203,9 @@ class chc_axi_agent;
 
   function void accept_aw();
     chc_axi_txn t = aw_cur;
-    aw_cur   = null;
+    aw_cur = null;
     t.t_addr = model.now;
+    t.accept_time = $realtime;
     wr_out[t.id].push_back(t);
     for (int unsigned n = 0; n < t.beats_sent; n++) register_beat(t, n, model.now);
     cg_burst.sample(1, t.burst, t.size, t.len, t.lock);
@@ -219,8 +222,9 @@ class chc_axi_agent;
 
   function void accept_ar();
     chc_axi_txn t = ar_cur;
-    ar_cur   = null;
+    ar_cur = null;
     t.t_addr = model.now;
+    t.accept_time = $realtime;
     rd_out[t.id].push_back(t);
     for (int unsigned n = 0; n < t.beats(); n++) if (!t.slverr[n]) model.touch(t.beat_line(n));
     cg_burst.sample(0, t.burst, t.size, t.len, t.lock);
@@ -262,6 +266,7 @@ class chc_axi_agent;
                       t.t_addr, model.now);
     end
     t.resp_seen.push_back(r.resp);
+    t.resp_time.push_back($realtime);
     t.beats_back++;
     read_beats++;
     if (record_times) done_times.push_back(model.now);
@@ -296,6 +301,7 @@ class chc_axi_agent;
       error($sformatf("B resp %s for %s, expected %s", b.resp.name(), t.describe(), expected.name()
             ));
     t.resp_seen.push_back(b.resp);
+    t.resp_time.push_back($realtime);
 
     // a write refused by the home or by hbm may or may not have been merged
     if (b.resp === RespOkay || any_slverr)

@@ -96,4 +96,40 @@ class chc_env_cluster extends chc_cluster_api;
     env.agent[inst].r_ready_pct = pct;
   endfunction
 
+  virtual function int start_axi(int inst, bit write, axi_ax_t ax, bit illegal, data_t data[$],
+                                 strb_t strb[$], bit slverr[$]);
+    chc_axi_txn t = new;
+    t.write = write;
+    t.id = ax.id;
+    t.burst = axi_burst_e'(ax.burst);
+    t.len = ax.len;
+    t.size = ax.size;
+    t.lock = ax.lock;
+    t.block = ax.addr;
+    t.offset = 0;
+    t.partial_pct = 0;
+    t.zero_strobe_pct = 0;
+    t.illegal = illegal;
+    t.build();
+    if (write) begin
+      t.data = data;
+      t.strb = strb;
+    end
+    t.expected_slverr = slverr;
+    env.agent[inst].submit(t);
+    bursts.push_back(t);
+    return bursts.size() - 1;
+  endfunction
+
+  virtual function void axi_result(int handle, output bit done, output realtime accepted,
+                                   output axi_resp_e resp[$], output data_t rdata[$],
+                                   output realtime times[$]);
+    chc_axi_txn t = bursts[handle];
+    done = t.complete && !t.lost;
+    accepted = t.accept_time;
+    resp = t.resp_seen;
+    rdata = t.rdata;
+    times = t.resp_time;
+  endfunction
+
 endclass

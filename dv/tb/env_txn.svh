@@ -35,6 +35,11 @@ class chc_axi_txn;
   axi_resp_e resp_seen[$];
   data_t rdata[$];
 
+  // responses given by a test in place of the model's, and when the port answered
+  bit expected_slverr[$];
+  realtime accept_time = -1;
+  realtime resp_time[$];
+
   constraint c_legal {
     burst != 2'b11;
     size <= 3'd6;

@@ -7,6 +7,7 @@ class chc_hbm_model;
     axi_id_t id;
     longint due;
     axi_resp_e resp;
+    line_t line;
   } write_rsp_t;
 
   typedef struct {
@@ -15,6 +16,7 @@ class chc_hbm_model;
     axi_resp_e resp;
     data_t data;
     logic last;
+    line_t line;
   } read_rsp_t;
 
   virtual chc_hbm_if vif;
@@ -37,6 +39,10 @@ class chc_hbm_model;
   // lines whose next read or write is answered with the given error
   axi_resp_e read_faults[line_t];
   axi_resp_e write_faults[line_t];
+
+  // responses of these lines are held until the given cycle, so that a test can time them
+  longint read_release[line_t];
+  longint write_release[line_t];
 
   // master requests left waiting at the last edge, which must hold
   bit aw_held[Ports];
@@ -171,6 +177,7 @@ class chc_hbm_model;
         rsp.due  = due();
         rsp.last = beat == int'(ar.len);
         rsp.data = mem.read(line);
+        rsp.line = line;
         rsp.resp = RespOkay;
         if (read_faults.exists(line)) begin
           rsp.resp = read_faults[line];
@@ -241,6 +248,7 @@ class chc_hbm_model;
         rsp.id   = aw.id;
         rsp.due  = due();
         rsp.resp = resp;
+        rsp.line = line;
         b_pending[port].push_back(rsp);
         void'(aw_q[port].pop_front());
         aw_beat[port] = 0;
@@ -280,6 +288,11 @@ class chc_hbm_model;
     vif.ar_ready[port] = $urandom_range(99) < cfg.hbm_ready_pct;
   endfunction
 
+  function bit held(bit write, line_t line);
+    if (write) return write_release.exists(line) && write_release[line] > cycle_count;
+    return read_release.exists(line) && read_release[line] > cycle_count;
+  endfunction
+
   // one read and one write at most per id
   function bit read_open(int port, axi_id_t id);
     for (int i = 0; i < r_pending[port].size(); i++) if (r_pending[port][i].id == id) return 1;
@@ -297,7 +310,8 @@ class chc_hbm_model;
     for (int i = 0; i < b_pending[port].size(); i++) begin
       bit older = 0;
       for (int j = 0; j < i; j++) if (b_pending[port][j].id == b_pending[port][i].id) older = 1;
-      if (!older && b_pending[port][i].due <= cycle_count) ready.push_back(i);
+      if (!older && b_pending[port][i].due <= cycle_count && !held(1'b1, b_pending[port][i].line))
+        ready.push_back(i);
     end
     if (ready.size() == 0) return -1;
     return ready[$urandom_range(ready.size()-1)];
@@ -308,7 +322,8 @@ class chc_hbm_model;
     for (int i = 0; i < r_pending[port].size(); i++) begin
       bit older = 0;
       for (int j = 0; j < i; j++) if (r_pending[port][j].id == r_pending[port][i].id) older = 1;
-      if (!older && r_pending[port][i].due <= cycle_count) ready.push_back(i);
+      if (!older && r_pending[port][i].due <= cycle_count && !held(1'b0, r_pending[port][i].line))
+        ready.push_back(i);
     end
     if (ready.size() == 0) return -1;
     return ready[$urandom_range(ready.size()-1)];

@@ -73,4 +73,13 @@ virtual class chc_cluster_api;
 
   pure virtual function void set_ready(int inst, int unsigned r_ready_pct, int unsigned b_ready_pct);
 
+  // any burst, legal or not, with the response of each beat given by the caller
+  pure virtual function int start_axi(int inst, bit write, axi_ax_t ax, bit illegal, data_t data[$],
+                                      strb_t strb[$], bit slverr[$]);
+
+  // responses so far (one per R beat, or the one B), with the times at which the port gave them
+  pure virtual function void axi_result(int handle, output bit done, output realtime accepted,
+                                        output axi_resp_e resp[$], output data_t rdata[$],
+                                        output realtime times[$]);
+
 endclass
