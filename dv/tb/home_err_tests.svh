@@ -1,0 +1,1210 @@
+typedef enum int {
+  SourceSnpReserved,
+  SourceRspReserved,
+  SourceHbmRead,
+  SourceHbmWrite,
+  SourceRegionAck
+} err_source_e;
+
+// one error of a trial, aimed at a record cycle relative to the trial's aim
+typedef struct {
+  err_source_e kind;
+  int offset;
+  line_t line;
+  longint planned;
+} err_event_t;
+
+// what a cluster beat runs into, as the interface specification orders the checks
+typedef enum int {
+  BeatOkay,
+  BeatNoAccess,
+  BeatIllegal,
+  BeatForeign,
+  BeatGoErr,
+  BeatHbmRead
+} err_beat_e;
+
+virtual class chc_err_test extends chc_own_test;
+
+  localparam longint Held = 64'h7fff_ffff_ffff_ffff;
+
+  // irq_o rises in home cycles, sampled at the falling edge, and GO_ERR at each device port
+  longint irq_rises[Devices][$];
+  int unsigned go_errs[Devices];
+  int unsigned go_err_meets[Devices];
+  bit irq_before[Devices];
+  bit edges_watched;
+
+  function new(chc_home home, string name);
+    super.new(home, name);
+  endfunction
+
+  task watch_edges();
+    forever begin
+      @(posedge home.vif[0].clk_i);
+      for (int dev = 0; dev < Devices; dev++) begin
+        if (home.vif[dev].rsp_valid !== 1'b1 || home.vif[dev].rsp_msg.op != RspGoErr) continue;
+        go_errs[dev]++;
+        if (home.hbm_vif.r_valid[dev] === 1'b1 && home.hbm_vif.r_ready[dev] === 1'b1 &&
+            home.hbm_vif.r[dev].resp != RespOkay)
+          go_err_meets[dev]++;
+      end
+      @(negedge home.vif[0].clk_i);
+      for (int dev = 0; dev < Devices; dev++) begin
+        bit level = home.vif[dev].irq === 1'b1;
+        if (level && !irq_before[dev]) irq_rises[dev].push_back(home.cycle());
+        irq_before[dev] = level;
+      end
+    end
+  endtask
+
+  task start_edges();
+    start_watch();
+    if (edges_watched) return;
+    edges_watched = 1;
+    fork
+      watch_edges();
+    join_none
+  endtask
+
+  function longint rise_after(int dev, longint from);
+    for (int i = 0; i < irq_rises[dev].size(); i++)
+    if (irq_rises[dev][i] >= from) return irq_rises[dev][i];
+    return -1;
+  endfunction
+
+  function bit hbm_read_pending(int dev, line_t line);
+    for (int i = 0; i < home.hbm.r_pending[dev].size(); i++)
+    if (home.hbm.r_pending[dev][i].line == line) return 1;
+    return 0;
+  endfunction
+
+  task wait_until(longint cycle);
+    while (home.cycle() < cycle) home.wait_cycles(1);
+  endtask
+
+  task check_errors(int dev, logic [ApbDataWidth-1:0] status, int cause, addr_t addr, string what);
+    expect_reg(dev, RegErrStatus, status, what);
+    expect_reg(dev, RegErrFirst, 32'(cause), what);
+    expect_reg(dev, RegErrAddrLo, addr[31:0], what);
+    expect_reg(dev, RegErrAddrHi, 32'(addr[47:32]), what);
+  endtask
+
+  // polls a running flip to its end and returns FLIP_STATUS
+  task wait_flip(int dev, output logic [ApbDataWidth-1:0] status);
+    int polls = 0;
+    do begin
+      reg_read(dev, RegFlipStatus, status);
+      polls++;
+    end while (status[0] && polls < 20000);
+    if (status[0]) fail($sformatf("instance %0d flip never ended", dev));
+  endtask
+
+  task clear_all(int dev);
+    reg_write(dev, RegErrStatus, '1);
+    reg_write(dev, RegIrqStatus, '1);
+    home.wait_cycles(3);
+  endtask
+
+endclass
+
+// ERR_FIRST and ERR_ADDR when errors of different causes are recorded in one cycle
+class chc_test_err_first_cause extends chc_err_test;
+
+  int dev;
+  int other;
+  owner_t code;
+  region_t local_region;
+  region_t claimed;
+  int next_set;
+  int next_read;
+  int latency[err_source_e];
+  int unsigned collisions;
+  int unsigned trials_on_time;
+
+  err_event_t events[$];
+  bit read_done[$];
+  bit read_err[$];
+  bit write_done[$];
+  bit write_err[$];
+
+  function new(chc_home home);
+    super.new(home, "err_first_cause");
+  endfunction
+
+  static function int cause_of(err_source_e kind);
+    case (kind)
+      SourceHbmRead: return CauseHbmRead;
+      SourceHbmWrite: return CauseHbmWrite;
+      SourceRegionAck: return CauseRegionAck;
+      default: return CauseProtocol;
+    endcase
+  endfunction
+
+  static function logic [ApbDataWidth-1:0] status_of(err_source_e kind);
+    case (kind)
+      SourceHbmRead: return ErrHbmRead;
+      SourceHbmWrite: return ErrHbmWrite;
+      SourceRegionAck: return ErrRegionAck;
+      default: return ErrProtocol | ErrReservedOp;
+    endcase
+  endfunction
+
+  function addr_t address_of(err_event_t ev);
+    case (ev.kind)
+      SourceHbmRead, SourceHbmWrite: return {ev.line, 6'b0};
+      SourceRegionAck: return region_base(claimed);
+      default: return '0;
+    endcase
+  endfunction
+
+  // sources
+
+  task prepare(int k);
+    int waited = 0;
+    case (events[k].kind)
+      SourceHbmRead: begin
+        addr_t addr = region_addr(local_region, 3 + 8 * next_read++);
+        line_t line = line_of(addr);
+        events[k].line = line;
+        home.hbm.fail_next_read(line, RespSlvErr);
+        home.hbm.read_release[line] = Held;
+        read_done[k] = 0;
+        fork
+          begin
+            automatic int slot = k;
+            data_t data;
+            bit err;
+            cluster.read_line(dev, addr, data, err);
+            read_err[slot]  = err;
+            read_done[slot] = 1;
+          end
+        join_none
+        while (!hbm_read_pending(dev, line) && waited++ < 2000) home.wait_cycles(1);
+        if (!hbm_read_pending(dev, line)) fail($sformatf("no hbm read of line %h", line));
+      end
+      SourceHbmWrite: prepare_eviction(k);
+      SourceRegionAck: begin
+        int index;
+        start_flip(dev, claimed, code);
+        do begin
+          home.wait_cycles(1);
+          index = region_ack_index();
+        end while (index < 0 &&
+        waited++
+        < 5000);
+        if (index < 0) fail("the home never answered the claim");
+        else home.link[dev].rsp_q[index].due = Held;
+      end
+      default: ;
+    endcase
+  endtask
+
+  function int region_ack_index();
+    foreach (home.link[dev].rsp_q[i]) if (home.link[dev].rsp_q[i].msg.op == RspRegionAck) return i;
+    return -1;
+  endfunction
+
+  // sixteen dirty local lines fill one set, and a seventeenth write evicts one of them to hbm
+  task prepare_eviction(int k);
+    int set = next_set++;
+    line_t lines[$];
+    int waited = 0;
+    line_t victim;
+    bit found = 0;
+    for (int w = 0; w < Ways; w++)
+      lines.push_back(line_of(region_addr(local_region, set * 4 + w * 1024)));
+    fork
+      begin
+        foreach (lines[w]) begin
+          automatic addr_t addr = {lines[w], 6'b0};
+          fork
+            cluster_write(dev, addr, random_data(), '1);
+          join_none
+        end
+        wait fork;
+      end
+    join
+    foreach (lines[w]) begin
+      home.hbm.fail_next_write(lines[w], RespSlvErr);
+      home.hbm.write_release[lines[w]] = Held;
+    end
+    write_done[k] = 0;
+    fork
+      begin
+        automatic int slot = k;
+        automatic addr_t addr = region_addr(local_region, set * 4 + Ways * 1024);
+        bit err;
+        cluster.write_line(dev, addr, random_data(), '1, err);
+        write_err[slot]  = err;
+        write_done[slot] = 1;
+      end
+    join_none
+    while (!found &&
+    waited++
+    < 3000) begin
+      home.wait_cycles(1);
+      for (int i = 0; i < home.hbm.b_pending[dev].size(); i++) begin
+        foreach (lines[w]) begin
+          if (home.hbm.b_pending[dev][i].line == lines[w]) begin
+            victim = lines[w];
+            found  = 1;
+          end
+        end
+      end
+    end
+    if (!found) begin
+      fail($sformatf("no eviction from set %0d of region %0d", set, local_region));
+      return;
+    end
+    foreach (lines[w]) begin
+      if (lines[w] == victim) continue;
+      if (home.hbm.write_faults.exists(lines[w])) home.hbm.write_faults.delete(lines[w]);
+      home.hbm.write_release.delete(lines[w]);
+    end
+    events[k].line = victim;
+  endtask
+
+  // the home or hbm drives the error toward the port in the given cycle
+  function void schedule(int k, longint cycle);
+    events[k].planned = cycle;
+    case (events[k].kind)
+      SourceHbmRead: home.hbm.read_release[events[k].line] = cycle;
+      SourceHbmWrite: home.hbm.write_release[events[k].line] = cycle;
+      SourceRegionAck: begin
+        int index = region_ack_index();
+        if (index >= 0) home.link[dev].rsp_q[index].due = cycle;
+      end
+      SourceSnpReserved: begin
+        snp_msg_t msg;
+        msg.op   = snp_op_e'(2'd3);
+        msg.addr = line_of(host_line(30000));
+        msg.tag  = home.link[dev].alloc_tag();
+        home.link[dev].queue_snp(msg, cycle - longint'(home.cfg.latency_out()));
+      end
+      SourceRspReserved: begin
+        rsp_msg_t msg;
+        msg.op = rsp_op_e'(3'(4 + $urandom_range(3)));
+        msg.grant = GrantS;
+        msg.err = 1'b0;
+        msg.tag = 6'($urandom);
+        void'(home.link[dev].queue_rsp(msg, '0, 1'b0, cycle - longint'(home.cfg.latency_out())));
+      end
+      default: ;
+    endcase
+  endfunction
+
+  task finish(int k);
+    int waited = 0;
+    case (events[k].kind)
+      SourceHbmRead: begin
+        while (!read_done[k] && waited++ < 3000) home.wait_cycles(1);
+        if (!read_done[k]) fail($sformatf("read of line %h never completed", events[k].line));
+        else if (!read_err[k])
+          fail($sformatf("read of line %h not answered SLVERR after its hbm error", events[k].line
+               ));
+        home.hbm.read_release.delete(events[k].line);
+      end
+      SourceHbmWrite: begin
+        line_t lost[$];
+        while (!write_done[k] && waited++ < 3000) home.wait_cycles(1);
+        if (!write_done[k] || write_err[k]) fail("the write that evicted a line failed");
+        home.hbm.write_release.delete(events[k].line);
+        lost.push_back(events[k].line);
+        home.lines_lost(dev, lost);
+      end
+      SourceRegionAck: begin
+        logic [ApbDataWidth-1:0] status;
+        wait_flip(dev, status);
+        if (status[2:1] != 2'b10)
+          fail($sformatf(
+               "claim of region %0d ended with status %h, expected a refusal", claimed, status));
+        expect_owner(dev, claimed, OwnerHome, "after a refused claim");
+      end
+      default: ;
+    endcase
+  endtask
+
+  // one trial: every event aimed at its record cycle, then the registers read
+  task trial(string what, err_event_t plan[$], bit calibrating = 0);
+    longint aim;
+    longint start;
+    longint rise;
+    int most = 0;
+    int first = 0;
+    int earliest;
+    logic [ApbDataWidth-1:0] status = '0;
+    int cause;
+    addr_t addr;
+    int together = 0;
+
+    events = plan;
+    read_done.delete();
+    read_err.delete();
+    write_done.delete();
+    write_err.delete();
+    foreach (events[k]) begin
+      read_done.push_back(0);
+      read_err.push_back(0);
+      write_done.push_back(0);
+      write_err.push_back(0);
+    end
+    clear_all(dev);
+    if (home.vif[dev].irq !== 1'b0) fail($sformatf("%s: irq_o high before the trial", what));
+
+    // the region message first, because a flip waits for reads that are open when it starts
+    foreach (events[k]) if (events[k].kind == SourceRegionAck) prepare(k);
+    foreach (events[k]) if (events[k].kind != SourceRegionAck) prepare(k);
+
+    foreach (events[k]) if (latency[events[k].kind] > most) most = latency[events[k].kind];
+    start = home.cycle();
+    aim   = start + 60;
+    foreach (events[k]) schedule(k, aim + most - latency[events[k].kind] + events[k].offset);
+    wait_until(aim + most + 80);
+    rise = rise_after(dev, start);
+
+    earliest = events[0].offset;
+    foreach (events[k]) begin
+      status |= status_of(events[k].kind);
+      if (events[k].offset < earliest) earliest = events[k].offset;
+    end
+    cause = 99;
+    foreach (events[k]) begin
+      if (events[k].offset != earliest) continue;
+      together++;
+      if (cause_of(events[k].kind) < cause) begin
+        cause = cause_of(events[k].kind);
+        first = k;
+      end
+    end
+    addr = address_of(events[first]);
+
+    if (calibrating) begin
+      if (rise < 0) fail($sformatf("%s: irq_o never rose", what));
+      else latency[events[0].kind] = int'(rise - events[0].planned);
+    end else if (rise != aim + most + earliest) begin
+      fail($sformatf("%s: irq_o rose in cycle %0d, aimed at %0d", what, rise, aim + most + earliest
+           ));
+    end else begin
+      trials_on_time++;
+      if (together > 1) collisions++;
+    end
+    $display("%s: %s, irq_o at %0d, aim %0d", name, what, rise - aim, most + earliest);
+    check_errors(dev, status, cause, addr, what);
+    expect_reg(dev, RegIrqStatus, status[3] ? IrqError | IrqFlipDone : IrqError, what);
+    foreach (events[k]) finish(k);
+  endtask
+
+  function err_event_t event_of(err_source_e kind, int offset);
+    err_event_t ev;
+    ev.kind = kind;
+    ev.offset = offset;
+    ev.line = '0;
+    ev.planned = 0;
+    return ev;
+  endfunction
+
+  task calibrate(err_source_e kind);
+    err_event_t plan[$];
+    int seen[2];
+    plan.push_back(event_of(kind, 0));
+    for (int round = 0; round < 2; round++) begin
+      latency[kind] = 0;
+      trial($sformatf("%s alone", kind.name()), plan, 1'b1);
+      seen[round] = latency[kind];
+    end
+    if (seen[0] != seen[1])
+      fail($sformatf(
+           "%s recorded %0d and then %0d cycles after the port", kind.name(), seen[0], seen[1]));
+    $display("%s: %s recorded %0d cycles after it was driven", name, kind.name(), latency[kind]);
+  endtask
+
+  task pair(err_source_e first, err_source_e second);
+    for (int offset = -1; offset <= 1; offset++) begin
+      err_event_t plan[$];
+      plan.push_back(event_of(first, 0));
+      plan.push_back(event_of(second, offset));
+      trial($sformatf("%s with %s %0d cycles later", first.name(), second.name(), offset), plan);
+    end
+  endtask
+
+  task body();
+    own_flip_result_t result;
+    err_event_t plan[$];
+    int unsigned expected;
+    dev = $urandom_range(Devices - 1);
+    other = (dev + 1 + $urandom_range(Devices - 2)) % Devices;
+    code = owner_of_instance(inst_id_t'(dev));
+    local_region = region_t'(100 + 2 * $urandom_range(100));
+    claimed = local_region + 10'd1;
+    next_set = 8;
+    next_read = 0;
+
+    $display("%s: instance %0d, local region %0d, region %0d claimed by instance %0d", name, dev,
+             local_region, claimed, other);
+    start_edges();
+    flip(dev, local_region, code, 1'b0, result);
+    flip(other, claimed, owner_of_instance(inst_id_t'(other)), 1'b0, result);
+    reg_write(dev, RegIrqEnable, IrqError);
+
+    calibrate(SourceSnpReserved);
+    calibrate(SourceRspReserved);
+    calibrate(SourceHbmRead);
+    calibrate(SourceHbmWrite);
+    calibrate(SourceRegionAck);
+
+    pair(SourceSnpReserved, SourceRegionAck);
+    pair(SourceHbmRead, SourceHbmWrite);
+    pair(SourceRspReserved, SourceHbmRead);
+    pair(SourceHbmWrite, SourceRegionAck);
+    pair(SourceSnpReserved, SourceHbmWrite);
+
+    plan = '{event_of(SourceHbmRead, 0), event_of(SourceHbmWrite, 0), event_of(SourceRegionAck, 0)};
+    trial("hbm read, hbm write and RegionAck together", plan);
+    plan = '{
+        event_of(SourceRegionAck, 0),
+        event_of(SourceHbmWrite, 0),
+        event_of(SourceHbmRead, 0),
+        event_of(SourceSnpReserved, 0)
+    };
+    trial("all four causes together", plan);
+    plan = '{
+        event_of(SourceHbmWrite, 0),
+        event_of(SourceRegionAck, 0),
+        event_of(SourceHbmRead, 1),
+        event_of(SourceSnpReserved, 1)
+    };
+    trial("hbm write and RegionAck, a cycle before the others", plan);
+
+    // five pairs at offset 0 and three trials of three or four causes
+    expected = 5 + 3;
+    $display("%s: %0d trials on their aimed cycle, %0d collisions in one cycle", name,
+             trials_on_time, collisions);
+    if (collisions != expected)
+      fail($sformatf("%0d of %0d collisions reached their cycle", collisions, expected));
+
+    reg_write(dev, RegIrqEnable, '0);
+    clear_all(dev);
+    flip(dev, local_region, OwnerHome, 1'b0, result);
+    flip(other, claimed, OwnerHome, 1'b0, result);
+    wait_quiet();
+    home.print_stats();
+  endtask
+
+endclass
+
+// beats of one burst, and R and B of different IDs, that meet several SLVERR causes
+class chc_test_err_burst_causes extends chc_err_test;
+
+  int dev;
+  int other;
+  owner_t code;
+  region_t home_region;
+  region_t foreign;
+  region_t refused;
+  region_t local_region;
+  bit faults[line_t];
+  int unsigned mixed_bursts;
+  int unsigned cause_count[err_beat_e];
+
+  function new(chc_home home);
+    super.new(home, "err_burst_causes");
+  endfunction
+
+  function err_beat_e beat_cause(bit write, bit illegal, line_t line, strb_t strb);
+    region_t region = line_region(line);
+    bit inside_window = line_in_window(line, home.cfg.hbm_base);
+    if (illegal) return BeatIllegal;
+    if (inside_window && region == foreign) return BeatForeign;
+    if (write && strb == '0) return BeatNoAccess;
+    if (inside_window && region == refused) return BeatGoErr;
+    if (faults.exists(line)) return BeatHbmRead;
+    return BeatOkay;
+  endfunction
+
+  static function bit is_error(err_beat_e cause);
+    return cause inside {BeatIllegal, BeatForeign, BeatGoErr, BeatHbmRead};
+  endfunction
+
+  function axi_ax_t ax_of(axi_id_t id, addr_t addr, int len, int size, int burst);
+    axi_ax_t ax;
+    ax.id = id;
+    ax.addr = addr;
+    ax.len = 8'(len);
+    ax.size = 3'(size);
+    ax.burst = axi_burst_e'(burst);
+    ax.lock = 1'b0;
+    ax.cache = 4'b0011;
+    ax.prot = 3'b000;
+    return ax;
+  endfunction
+
+  // beat addresses of a legal burst by the AXI4 rules, all at the start for an illegal one
+  function void beat_lines(axi_ax_t ax, bit illegal, output line_t lines[$]);
+    longint unsigned bytes = longint'(1) << ax.size;
+    longint unsigned start = longint'(ax.addr);
+    longint unsigned aligned = start & ~(bytes - 1);
+    longint unsigned span = bytes * (longint'(ax.len) + 1);
+    longint unsigned low = start & ~(span - 1);
+    lines.delete();
+    for (int n = 0; n <= int'(ax.len); n++) begin
+      longint unsigned a = start;
+      if (!illegal) begin
+        case (ax.burst)
+          2'd0: a = start;
+          2'd2: begin
+            a = aligned + n * bytes;
+            if (a >= low + span) a -= span;
+          end
+          default: a = n == 0 ? start : aligned + n * bytes;
+        endcase
+      end
+      lines.push_back(line_t'(a >> LineOffsetWidth));
+    end
+  endfunction
+
+  task start_burst_of(string what, bit write, axi_ax_t ax, bit illegal, strb_t strb[$],
+                      output int handle, output bit expected[$]);
+    line_t lines[$];
+    data_t data[$];
+    err_beat_e causes[err_beat_e];
+    beat_lines(ax, illegal, lines);
+    expected.delete();
+    foreach (lines[n]) begin
+      err_beat_e cause = beat_cause(write, illegal, lines[n], write ? strb[n] : '1);
+      expected.push_back(is_error(cause));
+      causes[cause] = cause;
+      if (cause_count.exists(cause)) cause_count[cause]++;
+      else cause_count[cause] = 1;
+      data.push_back(random_data());
+    end
+    if (causes.num() > 1) mixed_bursts++;
+    handle = cluster.start_axi(dev, write, ax, illegal, data, strb, expected);
+  endtask
+
+  task check_burst(string what, bit write, int handle, bit expected[$], int limit = 5000);
+    bit done;
+    realtime accepted;
+    axi_resp_e resp[$];
+    data_t rdata[$];
+    realtime times[$];
+    int waited = 0;
+    do begin
+      cluster.axi_result(handle, done, accepted, resp, rdata, times);
+      if (!done) home.wait_cycles(1);
+    end while (!done &&
+    waited++
+    < limit);
+    if (!done) begin
+      fail($sformatf("%s: burst never completed", what));
+      return;
+    end
+    if (write) begin
+      bit any = 0;
+      foreach (expected[n]) any |= expected[n];
+      if (resp.size() != 1 || resp[0] != (any ? RespSlvErr : RespOkay))
+        fail($sformatf("%s: B %s, expected %s", what, resp[0].name(), any ? "SLVERR" : "OKAY"));
+    end else begin
+      if (resp.size() != expected.size())
+        fail($sformatf("%s: %0d R beats for %0d", what, resp.size(), expected.size()));
+      foreach (resp[n]) begin
+        if (n >= expected.size()) break;
+        if (resp[n] != (expected[n] ? RespSlvErr : RespOkay))
+          fail($sformatf(
+               "%s: R beat %0d %s, expected %s",
+               what,
+               n,
+               resp[n].name(),
+               expected[n] ? "SLVERR" : "OKAY"
+               ));
+        if (resp[n] == RespSlvErr && rdata[n] !== '0)
+          fail($sformatf("%s: R beat %0d SLVERR with data", what, n));
+      end
+    end
+  endtask
+
+  task burst(string what, bit write, axi_ax_t ax, bit illegal, strb_t strb[$]);
+    int handle;
+    bit expected[$];
+    start_burst_of(what, write, ax, illegal, strb, handle, expected);
+    check_burst(what, write, handle, expected);
+  endtask
+
+  function addr_t last_lines(region_t region, int count);
+    return region_base(region + 10'd1) - addr_t'(count * 64);
+  endfunction
+
+  function void arm_fault(addr_t addr);
+    faults[line_of(addr)] = 1;
+    home.hbm.fail_next_read(line_of(addr), RespSlvErr);
+  endfunction
+
+  // a fault is used once, by the miss that reads its line
+  function void fault_used(addr_t addr);
+    if (home.hbm.read_faults.exists(line_of(addr)))
+      fail($sformatf("hbm fault of line %h never taken", line_of(addr)));
+    faults.delete(line_of(addr));
+  endfunction
+
+  function bit requested(line_t line);
+    for (int i = 0; i < line_requests[dev].size(); i++)
+    if (line_requests[dev][i].line == line) return 1;
+    for (int i = 0; i < hbm_reads[dev].size(); i++) if (hbm_reads[dev][i].line == line) return 1;
+    return 0;
+  endfunction
+
+  // R and B held at the port until every burst has its responses, then taken in the same cycles
+  task responses_together(string what, axi_ax_t reads[$], axi_ax_t writes[$], output int meets);
+    int handles[$];
+    bit expected[$][$];
+    bit is_write[$];
+    realtime error_r[$];
+    realtime error_b[$];
+    strb_t strb[$];
+    meets = 0;
+    cluster.set_ready(dev, 0, 0);
+    foreach (reads[i]) begin
+      int handle;
+      bit exp[$];
+      start_burst_of(what, 1'b0, reads[i], 1'b0, strb, handle, exp);
+      handles.push_back(handle);
+      expected.push_back(exp);
+      is_write.push_back(0);
+    end
+    foreach (writes[i]) begin
+      int handle;
+      bit exp[$];
+      strb.delete();
+      for (int n = 0; n <= int'(writes[i].len); n++) strb.push_back(random_strb() | 1);
+      start_burst_of(what, 1'b1, writes[i], 1'b0, strb, handle, exp);
+      handles.push_back(handle);
+      expected.push_back(exp);
+      is_write.push_back(1);
+    end
+    home.wait_cycles(400);
+    cluster.set_ready(dev, 100, 100);
+    foreach (handles[i]) begin
+      bit done;
+      realtime accepted;
+      axi_resp_e resp[$];
+      data_t rdata[$];
+      realtime times[$];
+      check_burst(what, is_write[i], handles[i], expected[i]);
+      cluster.axi_result(handles[i], done, accepted, resp, rdata, times);
+      foreach (resp[n]) begin
+        if (resp[n] != RespSlvErr) continue;
+        if (is_write[i]) error_b.push_back(times[n]);
+        else error_r.push_back(times[n]);
+      end
+    end
+    foreach (error_r[i]) foreach (error_b[j]) if (error_r[i] == error_b[j]) meets++;
+    $display("%s: %s, %0d cycles with SLVERR on R and on B", name, what, meets);
+  endtask
+
+  task body();
+    own_flip_result_t result;
+    logic [ApbDataWidth-1:0] status;
+    strb_t strb[$];
+    int meets;
+    int total_meets = 0;
+    int handle;
+    bit expected[$];
+    int held;
+    bit held_expected[$];
+    int passing;
+    bit passing_expected[$];
+    realtime last_busy = -1;
+    int polls = 0;
+    bit done;
+    realtime accepted;
+    axi_resp_e resp[$];
+    data_t rdata[$];
+    realtime times[$];
+    addr_t fault_addr;
+    line_t untouched;
+    axi_ax_t reads[$];
+    axi_ax_t writes[$];
+
+    dev = $urandom_range(Devices - 1);
+    other = (dev + 1 + $urandom_range(Devices - 2)) % Devices;
+    code = owner_of_instance(inst_id_t'(dev));
+    home_region = region_t'(200 + 5 * $urandom_range(100));
+    foreign = home_region + 10'd1;
+    refused = home_region + 10'd2;
+    local_region = home_region + 10'd3;
+
+    $display(
+        "%s: instance %0d, regions %0d home, %0d foreign (instance %0d), %0d claimed, %0d local",
+        name, dev, home_region, foreign, other, refused, local_region);
+    start_edges();
+    flip(dev, foreign, owner_of_instance(inst_id_t'(other)), 1'b0, result);
+    flip(other, refused, owner_of_instance(inst_id_t'(other)), 1'b0, result);
+    flip(dev, local_region, code, 1'b0, result);
+    clear_all(dev);
+    slow_home(30);
+
+    // GO_ERR alone is answered on the port and records nothing
+    strb.delete();
+    burst("read into a claimed region", 1'b0, ax_of(1, region_base(refused), 1, 6, 1), 1'b0, strb);
+    expect_reg(dev, RegErrStatus, '0, "after GO_ERR");
+    expect_reg(dev, RegIrqStatus, '0, "after GO_ERR");
+
+    // reads that cross region boundaries
+    burst("read from a home region into a foreign one", 1'b0, ax_of(
+          2, last_lines(home_region, 2), 3, 6, 1), 1'b0, strb);
+    burst("read from a foreign region into a claimed one", 1'b0, ax_of(
+          3, last_lines(foreign, 2), 3, 6, 1), 1'b0, strb);
+    fault_addr = region_base(local_region);
+    arm_fault(fault_addr);
+    burst("read from a claimed region into a failing local line", 1'b0, ax_of(
+          4, last_lines(refused, 2), 2, 6, 1), 1'b0, strb);
+    fault_used(fault_addr);
+    check_errors(dev, ErrHbmRead, CauseHbmRead, fault_addr, "read with GO_ERR and an hbm error");
+
+    // write beats that straddle causes, zero strobes among them
+    fault_addr = region_base(local_region) + 64;
+    arm_fault(fault_addr);
+    strb = '{'0, '1, random_strb() | 1, '1};
+    burst("write from a claimed region into local lines", 1'b1, ax_of(
+          5, last_lines(refused, 2), 3, 6, 1), 1'b0, strb);
+    fault_used(fault_addr);
+    strb = '{'1, random_strb() | 1, '0, '0};
+    burst("write from a home region into a foreign one", 1'b1, ax_of(
+          6, last_lines(home_region, 2), 3, 6, 1), 1'b0, strb);
+    strb = '{'0, '0};
+    strb.delete();
+    burst("home lines of a write answered SLVERR", 1'b0, ax_of(
+          6, last_lines(home_region, 2), 1, 6, 1), 1'b0, strb);
+    burst("local lines of a write answered SLVERR", 1'b0, ax_of(
+          5, region_base(local_region), 0, 6, 1), 1'b0, strb);
+    strb = '{'0, '0};
+    burst("write without strobes to a claimed region", 1'b1, ax_of(
+          7, region_base(refused) + 4096, 1, 6, 1), 1'b0, strb);
+    burst("write without strobes to a foreign region", 1'b1, ax_of(
+          8, region_base(foreign) + 4096, 1, 6, 1), 1'b0, strb);
+
+    // several beats waiting on one failing miss
+    fault_addr = region_base(local_region) + 8192;
+    arm_fault(fault_addr);
+    home.hbm.read_release[line_of(fault_addr)] = Held;
+    strb.delete();
+    start_burst_of("fixed read of a failing line", 1'b0, ax_of(9, fault_addr, 2, 6, 0), 1'b0, strb,
+                   handle, expected);
+    strb = '{'1};
+    start_burst_of("write to a failing line", 1'b1, ax_of(10, fault_addr, 0, 6, 1), 1'b0, strb,
+                   held, held_expected);
+    home.wait_cycles(100);
+    home.hbm.read_release[line_of(fault_addr)] = home.cycle();
+    check_burst("fixed read of a failing line", 1'b0, handle, expected);
+    check_burst("write to a failing line", 1'b1, held, held_expected);
+    home.hbm.read_release.delete(line_of(fault_addr));
+    fault_used(fault_addr);
+    strb.delete();
+    burst("fixed read of a claimed line", 1'b0, ax_of(11, region_base(refused) + 8192, 2, 6, 0),
+          1'b0, strb);
+
+    // illegal bursts make no access, whatever else their lines would meet
+    clear_all(dev);
+    fault_addr = region_base(local_region) + 12288;
+    arm_fault(fault_addr);
+    burst("burst type 3 into a foreign region", 1'b0, ax_of(12, region_base(foreign) + 64, 1, 6, 3),
+          1'b1, strb);
+    untouched = line_of(region_base(refused) + 12288);
+    burst("size 7 read of a claimed line", 1'b0, ax_of(13, {untouched, 6'b0}, 0, 7, 1), 1'b1, strb);
+    burst("three-beat wrap of a failing local line", 1'b0, ax_of(14, fault_addr, 2, 6, 2), 1'b1,
+          strb);
+    strb = '{'0, '0, '0, '0};
+    burst("misaligned wrap without strobes to a claimed line", 1'b1, ax_of(
+          15, region_base(refused) + 16384 + 1, 3, 2, 2), 1'b1, strb);
+    strb = '{'1, '1};
+    burst("burst type 3 write to a home line", 1'b1, ax_of(
+          16, region_base(home_region) + 16384, 1, 6, 3), 1'b1, strb);
+    strb.delete();
+    home.wait_cycles(50);
+    if (requested(untouched) || requested(line_of(fault_addr)))
+      fail("an illegal burst reached the link or hbm");
+    if (!home.hbm.read_faults.exists(line_of(fault_addr)))
+      fail("an illegal burst took the hbm fault of its line");
+    home.hbm.read_faults.delete(line_of(fault_addr));
+    faults.delete(line_of(fault_addr));
+    check_errors(dev, '0, CauseHbmRead, region_base(local_region), "after illegal bursts only");
+    cluster_read_expect(dev, region_base(home_region) + 16384, home.mem_peek(
+                        line_of(region_base(home_region) + 16384)), "line of an illegal write");
+
+    // R and B of different IDs, answered SLVERR in the same cycles
+    fault_addr = region_base(local_region) + 20480;
+    arm_fault(fault_addr);
+    reads = '{
+        ax_of(20, region_base(refused) + 20480, 1, 6, 1),
+        ax_of(21, fault_addr, 0, 6, 1),
+        ax_of(22, region_base(foreign) + 20480, 2, 6, 1)
+    };
+    writes = '{
+        ax_of(23, region_base(refused) + 24576, 0, 6, 1),
+        ax_of(24, region_base(foreign) + 24576, 1, 6, 1),
+        ax_of(25, region_base(refused) + 28672, 0, 6, 1)
+    };
+    responses_together("errors only", reads, writes, meets);
+    total_meets += meets;
+    fault_used(fault_addr);
+    fault_addr = region_base(local_region) + 32768;
+    arm_fault(fault_addr);
+    reads = '{
+        ax_of(30, region_base(home_region) + 32768, 1, 6, 1),
+        ax_of(31, fault_addr, 0, 6, 1),
+        ax_of(32, region_base(refused) + 32768, 0, 6, 1)
+    };
+    writes = '{
+        ax_of(33, region_base(home_region) + 36864, 0, 6, 1),
+        ax_of(34, region_base(foreign) + 36864, 0, 6, 1),
+        ax_of(35, last_lines(refused, 1), 1, 6, 1)
+    };
+    responses_together("errors and OKAY", reads, writes, meets);
+    total_meets += meets;
+    fault_used(fault_addr);
+    if (total_meets == 0) fail("SLVERR never met on R and B in one cycle");
+
+    // GO_ERR and a failing hbm read that reach the trackers in one cycle, or a few cycles apart
+    for (int offset = -2; offset <= 2; offset++) begin
+      addr_t step = addr_t'((offset + 2) * 64);
+      addr_t refused_addr = region_base(refused) + 49152 + step;
+      longint meet;
+      int index = -1;
+      int waited = 0;
+      fault_addr = region_base(local_region) + 49152 + step;
+      arm_fault(fault_addr);
+      home.hbm.read_release[line_of(fault_addr)] = Held;
+      start_burst_of("read of a claimed line", 1'b0, ax_of(50, refused_addr, 0, 6, 1), 1'b0, strb,
+                     handle, expected);
+      start_burst_of("read of a failing line", 1'b0, ax_of(51, fault_addr, 0, 6, 1), 1'b0, strb,
+                     held, held_expected);
+      while ((index < 0 || !hbm_read_pending(
+          dev, line_of(fault_addr)
+      )) &&
+      waited++
+      < 2000) begin
+        home.wait_cycles(1);
+        index = -1;
+        for (int i = 0; i < home.link[dev].rsp_q.size(); i++)
+        if (home.link[dev].rsp_q[i].msg.op == RspGoErr) index = i;
+        if (index >= 0) home.link[dev].rsp_q[index].due = Held;
+      end
+      if (index < 0 || !hbm_read_pending(dev, line_of(fault_addr))) begin
+        fail("GO_ERR or the failing hbm read never came");
+        break;
+      end
+      meet = home.cycle() + 20;
+      home.link[dev].rsp_q[index].due = meet;
+      home.hbm.read_release[line_of(fault_addr)] = meet + offset;
+      check_burst("read of a claimed line", 1'b0, handle, expected);
+      check_burst("read of a failing line", 1'b0, held, held_expected);
+      home.hbm.read_release.delete(line_of(fault_addr));
+      fault_used(fault_addr);
+    end
+    if (go_err_meets[dev] == 0) fail("GO_ERR never met a failing hbm read at the ports");
+
+    // a flip holds an illegal burst that starts in its region, and only that one
+    restore_home();
+    start_flip(dev, home_region, OwnerHome);
+    start_burst_of("illegal read of another region during a flip", 1'b0, ax_of(
+                   40, region_base(foreign) + 40960, 1, 6, 3), 1'b1, strb, passing,
+                   passing_expected);
+    start_burst_of("illegal read of the flipped region", 1'b0, ax_of(
+                   41, region_base(home_region) + 40960, 1, 6, 3), 1'b1, strb, held, held_expected);
+    do begin
+      realtime polled;
+      polls++;
+      reg_read(dev, RegFlipStatus, status);
+      polled = access_time[dev];
+      cluster.axi_result(held, done, accepted, resp, rdata, times);
+      if (status[0] && accepted >= 0 && accepted < polled - 6.0)
+        fail("a burst that starts in the flipped region was taken during the flip");
+      if (status[0]) last_busy = polled;
+    end while (status[0] && polls < 20000);
+    check_burst("illegal read of another region during a flip", 1'b0, passing, passing_expected);
+    check_burst("illegal read of the flipped region", 1'b0, held, held_expected);
+    cluster.axi_result(passing, done, accepted, resp, rdata, times);
+    if (last_busy < 0 || times.size() == 0 || times[$] > last_busy)
+      fail("an illegal burst of another region waited for the flip");
+    if (status[2:1] != 2'b01) fail($sformatf("flip ended with status %h", status));
+    $display("%s: %0d bursts with mixed causes, %0d cycles with SLVERR on R and B, GO_ERR %0d",
+             name, mixed_bursts, total_meets, go_errs[dev]);
+    $display("%s: %0d cycles with GO_ERR and an hbm read error at the ports", name,
+             go_err_meets[dev]);
+    foreach (cause_count[c]) $display("%s: %0d beats %s", name, cause_count[c], c.name());
+    if (mixed_bursts < 6) fail($sformatf("only %0d bursts with mixed causes", mixed_bursts));
+    if (go_errs[dev] == 0) fail("no GO_ERR reached the instance");
+    for (int c = BeatOkay; c <= BeatHbmRead; c++)
+      if (!cause_count.exists(err_beat_e'(c)))
+        fail($sformatf("no beat of kind %s", err_beat_e'(c)));
+
+    reg_write(dev, RegErrStatus, '1);
+    reg_write(dev, RegIrqStatus, '1);
+    flip(dev, local_region, OwnerHome, 1'b0, result);
+    flip(dev, foreign, OwnerHome, 1'b0, result);
+    flip(other, refused, OwnerHome, 1'b0, result);
+    wait_quiet();
+    home.print_stats();
+  endtask
+
+endclass
+
+// register accesses that meet a running flip, a pending error or the end of a flip
+class chc_test_err_apb_flip extends chc_err_test;
+
+  int dev;
+  int unsigned refusals_while_busy;
+
+  function new(chc_home home);
+    super.new(home, "err_apb_flip");
+  endfunction
+
+  // one transfer whose setup phase follows the falling edge of the given home cycle
+  task apb_at(logic [ApbAddrWidth-1:0] addr, logic [ApbDataWidth-1:0] wdata, longint setup,
+              output bit slverr, output bit irq_setup, output bit irq_access, output bit irq_after);
+    virtual chc_link_if vif = home.vif[dev];
+    while (home.apb_busy[dev]) @(posedge vif.clk_i);
+    home.apb_busy[dev] = 1;
+    @(negedge vif.clk_i);
+    while (home.cycle() < setup) @(negedge vif.clk_i);
+    if (home.cycle() != setup) fail($sformatf("setup phase aimed at cycle %0d came late", setup));
+    vif.apb_psel = 1'b1;
+    vif.apb_penable = 1'b0;
+    vif.apb_pwrite = 1'b1;
+    vif.apb_paddr = addr;
+    vif.apb_pwdata = wdata;
+    vif.apb_pstrb = 4'hf;
+    irq_setup = vif.irq === 1'b1;
+    @(negedge vif.clk_i);
+    vif.apb_penable = 1'b1;
+    irq_access = vif.irq === 1'b1;
+    @(posedge vif.clk_i);
+    if (vif.apb_pready !== 1'b1) fail("wait state in an aimed transfer");
+    slverr = vif.apb_pslverr === 1'b1;
+    @(negedge vif.clk_i);
+    irq_after = vif.irq === 1'b1;
+    vif.apb_psel = 1'b0;
+    vif.apb_penable = 1'b0;
+    home.apb_busy[dev] = 0;
+  endtask
+
+  task refused_while_busy(bit write, logic [ApbAddrWidth-1:0] addr, logic [ApbDataWidth-1:0] wdata,
+                          logic [3:0] strb, string what);
+    logic [ApbDataWidth-1:0] status;
+    expect_refused(dev, write, addr, wdata, strb, what);
+    reg_read(dev, RegFlipStatus, status);
+    if (status[0]) refusals_while_busy++;
+  endtask
+
+  task body();
+    region_t region = region_t'(400 + $urandom_range(100));
+    region_t claimed = region + 10'd50;
+    int other;
+    owner_t code;
+    own_flip_result_t result;
+    logic [ApbDataWidth-1:0] status;
+    logic [ApbDataWidth-1:0] ctrl;
+    logic [ApbDataWidth-1:0] start_word;
+    bit read_done = 0;
+    longint duration[2];
+    int start_meets = 0;
+    int clear_meets = 0;
+    int starts_refused = 0;
+    int starts_taken = 0;
+
+    dev = $urandom_range(Devices - 1);
+    other = (dev + 1 + $urandom_range(Devices - 2)) % Devices;
+    code = owner_of_instance(inst_id_t'(dev));
+    start_word = FlipStart | 32'(region);
+    $display("%s: instance %0d, region %0d, region %0d claimed by instance %0d", name, dev, region,
+             claimed, other);
+    start_edges();
+    while (home.vif[dev].link_active !== 1'b1) home.wait_cycles(1);
+    clear_all(dev);
+
+    // a flip held in its drain step by a slow read of another region
+    slow_home(250);
+    fork
+      begin
+        data_t data;
+        cluster_read(dev, host_line(50000), data);
+        read_done = 1;
+      end
+    join_none
+    home.wait_cycles(20);
+    start_flip(dev, region, OwnerHome);
+    refused_while_busy(1'b0, 12'h01C, '0, 4'h0, "unmapped read during a flip");
+    refused_while_busy(1'b1, 12'h01D, '1, 4'hf, "misaligned unmapped write during a flip");
+    refused_while_busy(1'b1, 12'h42E, '1, 4'hf, "unmapped write at a misaligned offset");
+    refused_while_busy(1'b1, RegFlipCtrl + 12'h3, FlipStart | 32'h0005_0000 | 32'(region + 10'd1),
+                       4'hf, "misaligned start during a flip");
+    expect_reg(dev, RegFlipCtrl, 32'(region), "FLIP_CTRL after a refused start");
+    refused_while_busy(1'b1, RegFlipCtrl, FlipStart | 32'h0002_0000 | 32'(region + 10'd2), 4'hf,
+                       "start during a flip with owner 2");
+    expect_reg(dev, RegFlipCtrl, 32'(region), "FLIP_CTRL after a start with two faults");
+    reg_write(dev, RegFlipCtrl + 12'h1, 32'h0001_0000 | 32'(region + 10'd3), 4'b0111);
+    expect_reg(dev, RegFlipCtrl, 32'h0001_0000 | 32'(region + 10'd3),
+               "FLIP_CTRL written during a flip");
+    refused_while_busy(1'b1, RegFlipCtrl, FlipStart, 4'b1000, "start by byte 3 with owner 1 held");
+    expect_reg(dev, RegFlipCtrl, 32'h0001_0000 | 32'(region + 10'd3), "FLIP_CTRL after byte 3");
+    reg_write(dev, RegFlipStatus + 12'h2, '1);
+    reg_read(dev, RegFlipStatus, status);
+    if (status[0] !== 1'b1 || status[6:4] != 3'd2)
+      fail($sformatf("flip left its drain step during the refusals (status %h)", status));
+    expect_reg(dev, RegErrStatus, '0, "refusals during a flip");
+    expect_reg(dev, RegIrqStatus, '0, "refusals during a flip");
+    if (refusals_while_busy != 6)
+      fail($sformatf("%0d of 6 refusals met the running flip", refusals_while_busy));
+    restore_home();
+    while (!read_done) home.wait_cycles(1);
+    wait_flip(dev, status);
+    if (status[2:1] != 2'b01) fail($sformatf("flip ended with status %h", status));
+    expect_refused(dev, 1'b1, RegFlipCtrl, FlipStart, 4'b1000, "start with owner 1 held");
+    expect_reg(dev, RegFlipStatus, status, "FLIP_STATUS after a refused start");
+    reg_write(dev, RegFlipCtrl, 32'(region));
+
+    // a refused claim while a protocol error is pending
+    flip(other, claimed, owner_of_instance(inst_id_t'(other)), 1'b0, result);
+    clear_all(dev);
+    reg_write(dev, RegIrqEnable, IrqError);
+    begin
+      rsp_msg_t msg;
+      msg.op = rsp_op_e'(3'd6);
+      msg.grant = GrantS;
+      msg.err = 1'b0;
+      msg.tag = 6'($urandom);
+      void'(home.link[dev].queue_rsp(msg, '0, 1'b0, home.cycle()));
+    end
+    home.wait_cycles(int'(home.cfg.latency_out()) + 20);
+    check_errors(dev, ErrProtocol | ErrReservedOp, CauseProtocol, '0, "reserved RSP opcode");
+    start_flip(dev, claimed, code);
+    expect_refused(dev, 1'b1, RegFlipCtrl, FlipStart | (32'(code) << 16) | 32'(claimed), 4'hf,
+                   "second start with an error pending");
+    expect_reg(dev, RegErrStatus, ErrProtocol | ErrReservedOp, "PSLVERR with an error pending");
+    wait_flip(dev, status);
+    if (status[2:1] != 2'b10) fail($sformatf("claim ended with status %h, expected ERROR", status));
+    check_errors(dev, ErrProtocol | ErrReservedOp | ErrRegionAck, CauseProtocol, '0,
+                 "refused claim after a protocol error");
+    expect_reg(dev, RegIrqStatus, IrqError | IrqFlipDone, "refused claim after a protocol error");
+    reg_write(dev, RegIrqStatus, '1);
+    reg_write(dev, RegErrStatus, ErrProtocol);
+    home.wait_cycles(3);
+    if (home.vif[dev].irq !== 1'b0) fail("irq_o high after the clear");
+    flip(dev, claimed, code, 1'b1, result);
+    check_errors(dev, ErrReservedOp | ErrRegionAck, CauseProtocol, '0,
+                 "second refused claim with REGION_ACK set");
+    expect_reg(dev, RegIrqStatus, IrqError | IrqFlipDone, "second refused claim");
+    home.wait_cycles(3);
+    if (home.vif[dev].irq !== 1'b1) fail("irq_o low after an error whose status bit was set");
+    clear_all(dev);
+    flip(dev, claimed, code, 1'b1, result);
+    check_errors(dev, ErrRegionAck, CauseRegionAck, region_base(claimed), "refused claim alone");
+    reg_write(dev, RegIrqEnable, '0);
+    clear_all(dev);
+
+    // the length of a flip of an idle region, from its setup phase to irq_o
+    reg_write(dev, RegIrqEnable, IrqFlipDone);
+    for (int round = 0; round < 2; round++) begin
+      bit slverr;
+      bit irq_setup;
+      bit irq_access;
+      bit irq_after;
+      longint setup = home.cycle() + 4;
+      apb_at(RegFlipCtrl, start_word, setup, slverr, irq_setup, irq_access, irq_after);
+      if (slverr) fail("flip start refused");
+      wait_flip(dev, status);
+      duration[round] = rise_after(dev, setup) - setup;
+      reg_write(dev, RegIrqStatus, '1);
+      home.wait_cycles(3);
+    end
+    $display("%s: a flip of an idle region raises irq_o %0d and %0d cycles after its setup phase",
+             name, duration[0], duration[1]);
+    if (duration[0] != duration[1] || duration[0] <= 0)
+      fail($sformatf("flip lengths %0d and %0d", duration[0], duration[1]));
+
+    // a start whose setup phase meets the end of the running flip
+    for (int offset = -3; offset <= 2; offset++) begin
+      bit slverr;
+      bit irq_setup;
+      bit irq_access;
+      bit irq_after;
+      longint setup = home.cycle() + 4;
+      apb_at(RegFlipCtrl, start_word, setup, slverr, irq_setup, irq_access, irq_after);
+      if (slverr) fail("first start refused");
+      apb_at(RegFlipCtrl, start_word, setup + duration[0] + offset, slverr, irq_setup, irq_access,
+             irq_after);
+      if (slverr != !irq_setup)
+        fail($sformatf(
+             "start %0d cycles from the end of a flip: PSLVERR %0d with BUSY %0d",
+             offset,
+             slverr,
+             !irq_setup
+             ));
+      if (irq_setup && rise_after(dev, setup) == setup + duration[0] + offset) start_meets++;
+      if (!irq_setup && rise_after(dev, setup) == setup + duration[0] + offset + 1) start_meets++;
+      if (slverr) starts_refused++;
+      else starts_taken++;
+      wait_flip(dev, status);
+      if (status[2:1] != 2'b01) fail($sformatf("flip ended with status %h", status));
+      reg_write(dev, RegIrqStatus, '1);
+      home.wait_cycles(3);
+    end
+
+    // a clear of FLIP_DONE whose access phase meets the end of the flip
+    for (int offset = -3; offset <= 2; offset++) begin
+      bit slverr;
+      bit irq_setup;
+      bit irq_access;
+      bit irq_after;
+      longint setup = home.cycle() + 4;
+      logic [ApbDataWidth-1:0] irq_status;
+      apb_at(RegFlipCtrl, start_word, setup, slverr, irq_setup, irq_access, irq_after);
+      if (slverr) fail("flip start refused");
+      apb_at(RegIrqStatus, IrqFlipDone, setup + duration[0] + offset - 1, slverr, irq_setup,
+             irq_access, irq_after);
+      if (slverr) fail("IRQ_STATUS write refused");
+      wait_flip(dev, status);
+      reg_read(dev, RegIrqStatus, irq_status);
+      if (irq_status[0] !== !irq_access)
+        fail($sformatf(
+             "clear %0d cycles from a flip end: FLIP_DONE %0d, irq_o %0d in the access phase",
+             offset,
+             irq_status[0],
+             irq_access
+             ));
+      if (!irq_access && irq_after) clear_meets++;
+      reg_write(dev, RegIrqStatus, '1);
+      home.wait_cycles(3);
+    end
+    $display(
+        "%s: starts refused %0d taken %0d, %0d starts and %0d clears in the cycle a flip ended",
+        name, starts_refused, starts_taken, start_meets, clear_meets);
+    if (start_meets != 2) fail($sformatf("%0d of 2 starts met the end of a flip", start_meets));
+    if (clear_meets != 1) fail($sformatf("%0d of 1 clears met the end of a flip", clear_meets));
+
+    reg_write(dev, RegIrqEnable, '0);
+    clear_all(dev);
+    flip(other, claimed, OwnerHome, 1'b0, result);
+    wait_quiet();
+    home.print_stats();
+  endtask
+
+endclass
+
+function automatic chc_home_test chc_err_test_create(string name, chc_home home);
+  case (name)
+    "err_first_cause": begin
+      chc_test_err_first_cause t = new(home);
+      return t;
+    end
+    "err_burst_causes": begin
+      chc_test_err_burst_causes t = new(home);
+      return t;
+    end
+    "err_apb_flip": begin
+      chc_test_err_apb_flip t = new(home);
+      return t;
+    end
+    default: return null;
+  endcase
+endfunction
