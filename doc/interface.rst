@@ -358,9 +358,10 @@ with SLVERR and makes no cache access.
 Other illegal bursts, such as a FIXED burst of more than 16 beats or an INCR burst that crosses a
 4 KiB boundary, are not checked and are carried out beat by beat.
 
-An exclusive access (``lock`` set) is performed as a normal access and answered OKAY. EXOKAY is
-never returned, so the port appears to a master as a slave without an exclusive monitor.
-``cache`` and ``prot`` are ignored.
+An exclusive access (``lock`` set) is performed and answered as a normal access. Each of its
+beats gets SLVERR in the cases given under Responses and OKAY otherwise, and EXOKAY is never
+returned, so the port appears to a master as a slave without an exclusive monitor. ``cache`` and
+``prot`` are ignored.
 
 The owner table is looked up for each beat. A beat to a foreign line completes with SLVERR and
 no cache access, also when it is a write beat with no strobe set. The beats of one burst can therefore get different responses when the burst
