@@ -392,10 +392,13 @@ The home answers GO_ERR when it holds the line's region as owned by a device, fo
 this instance's owner table is older than the home's view. A write burst gets SLVERR on B when
 any of its beats got SLVERR, and OKAY otherwise. The port does not return DECERR.
 
-A write beat that reaches the cache completes only once its line is held in E or M with the
-beat's bytes merged. When B
-is sent, the whole burst is therefore visible to all agents, and a read that any agent starts
-afterwards returns those bytes or newer ones.
+The beats of a burst are carried out one by one and are not undone. A write beat that is answered
+OKAY is written also when B is SLVERR because another beat failed, and a write beat answered
+SLVERR writes none of its bytes. B does not tell the master which beats were written.
+
+A write beat answered OKAY completes only once its line is held in E or M with the beat's bytes
+merged. When B is sent, the beats of the burst that were answered OKAY are therefore visible to
+all agents, and a read that any agent starts afterwards returns those bytes or newer ones.
 
 Ordering
 --------
