@@ -929,6 +929,42 @@ Fields
 Errors and interrupts
 ---------------------
 
+The block records the errors that ``ERR_STATUS`` lists. Recording an error sets its bits in
+``ERR_STATUS`` and sets ``IRQ_STATUS.ERROR``. Each error is recorded a fixed number of cycles
+after its event at the ports, as the table below gives, counted from the cycle *t* in which the
+message is valid at the link input or the HBM response is taken. ``ERR_STATUS``, ``ERR_FIRST``,
+``ERR_ADDR_LO``, ``ERR_ADDR_HI``, ``IRQ_STATUS`` and ``irq_o`` show the error from the cycle
+after it is recorded, so an APB read whose setup phase is in that cycle or later returns it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Error
+     - Event in cycle *t*
+     - Recorded in
+   * - ``RESERVED_OP``
+     - ``rsp_valid_i`` with opcode 4 to 7, or ``snp_valid_i`` with opcode 3
+     - *t* + 1
+   * - ``UNEXP_RACK``
+     - ``rsp_valid_i`` with a RegionAck that no flip waits for
+     - *t* + 1
+   * - ``UNEXP_GO``, ``UNEXP_WBACK``
+     - ``rsp_valid_i`` with an unexpected GO, GO_ERR or WbAck
+     - *t* + 2
+   * - ``UNEXP_DATA``
+     - ``fdat_valid_i`` with an unexpected beat
+     - *t* + 2
+   * - ``HBM_READ``
+     - ``m_r_valid_i`` and ``m_r_ready_o`` high, ``resp`` SLVERR or DECERR
+     - *t* + 1
+   * - ``HBM_WRITE``
+     - ``m_b_valid_i`` and ``m_b_ready_o`` high, ``resp`` SLVERR or DECERR
+     - *t* + 1
+   * - ``REGION_ACK``
+     - ``rsp_valid_i`` with a RegionAck that has ``err`` set, while the flip waits for it
+     - *t* + 1
+
 An error is first when ``ERR_STATUS`` [3:0] is zero in the cycle in which the error is recorded,
 after any software clear of that cycle.
 Its cause is loaded into ``ERR_FIRST`` and its address into ``ERR_ADDR_LO`` and ``ERR_ADDR_HI``,
