@@ -969,10 +969,12 @@ An error is first when ``ERR_STATUS`` [3:0] is zero in the cycle in which the er
 after any software clear of that cycle.
 Its cause is loaded into ``ERR_FIRST`` and its address into ``ERR_ADDR_LO`` and ``ERR_ADDR_HI``,
 and they hold until a later error is first. Clearing bits [12:8] alone therefore does not let a
-new error be captured. The address is the line address of an HBM read or write error and the base
-address of the region of a refused RegionAck. A protocol error loads zero, because an unexpected
-message carries no address that the block can trust. When several errors are recorded in one
-cycle, the lowest cause code among them is loaded, with the address of that error.
+new error be captured. The address is a 48-bit byte address. For an HBM read or write error it is
+the address of the failing line as sent on AR or AW, with bits [5:0] zero. For a refused RegionAck
+it is the base address of the flip's region, with bits [20:0] zero. A protocol error loads zero,
+because an unexpected message carries no address that the block can trust. When several errors
+are recorded in one cycle, the lowest cause code among them is loaded, with the address of that
+error.
 
 When the hardware sets a W1C bit in the cycle in which software clears it, the bit stays set. An
 error recorded in the access phase of the write that clears ``ERR_STATUS`` [3:0] therefore stays
