@@ -965,6 +965,15 @@ after it is recorded, so an APB read whose setup phase is in that cycle or later
      - ``rsp_valid_i`` with a RegionAck that has ``err`` set, while the flip waits for it
      - *t* + 1
 
+Other failures record nothing in ``ERR_STATUS`` or ``IRQ_STATUS`` and do not change ``irq_o``:
+
+* a GO_ERR that answers an issued request (only an unexpected GO_ERR is a protocol error),
+* SLVERR on the cluster port for an illegal burst, a foreign line or a GO_ERR,
+* a transfer that completes with PSLVERR, including a refused flip start.
+
+An HBM read error is recorded once, as ``HBM_READ``, however many cluster beats it answers with
+SLVERR.
+
 An error is first when ``ERR_STATUS`` [3:0] is zero in the cycle in which the error is recorded,
 after any software clear of that cycle.
 Its cause is loaded into ``ERR_FIRST`` and its address into ``ERR_ADDR_LO`` and ``ERR_ADDR_HI``,
