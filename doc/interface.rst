@@ -843,12 +843,15 @@ Fields
      - [15:0]
      - ``WRITTEN_BACK``
      - RO
-     - Dirty lines of the region written back by the walk.
+     - Dirty lines of the region evicted by the walk. A line is counted when it leaves its way,
+       so a line whose HBM write fails afterwards is counted, and the failure is recorded as
+       ``ERR_STATUS.HBM_WRITE``. A line of the region that another miss evicts as its victim
+       during the flip is not counted.
    * - ``FLIP_COUNT``
      - [31:16]
      - ``INVALIDATED``
      - RO
-     - Clean lines of the region invalidated by the walk.
+     - Clean lines of the region invalidated by the walk, counted in the same way.
    * - ``IRQ_STATUS``, ``IRQ_ENABLE``
      - [0]
      - ``FLIP_DONE``
