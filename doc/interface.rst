@@ -1033,6 +1033,18 @@ is how software brings the view of an instance up to date after that instance wa
 to the owner that the table already holds still drains and walks, so it writes back and
 invalidates the lines of the region in this instance, and then ends without a message.
 
+Only a flip that starts with this instance as the owner has local lines of its region, so only
+such a flip can meet HBM write errors on its own region, and if the new owner is another agent it
+sends RegionRelease. The home accepts a release from the owner, and its record of a region that
+an instance owns changes only through that instance's own release or reset, which also resets
+the instance's owner table. Legal software therefore never sees a refused RegionAck in a flip
+whose walk had HBM write errors. If a home refuses the release anyway, both are recorded. Step 4
+waits for the HBM write responses before the release is sent, so the HBM write errors are
+recorded first, and ``ERR_FIRST`` shows the HBM write cause when ``ERR_STATUS`` [3:0] was zero.
+The owner table keeps this instance as the owner, and the data of the failed writes is lost.
+HBM write errors of other regions can be recorded during any flip, and they follow the rules under
+Errors and interrupts.
+
 
 Throughput and latency
 ======================
