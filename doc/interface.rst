@@ -1094,6 +1094,19 @@ the order is free, either order is correct and a checker must accept both.
    * - A write that joins a miss already in flight for its line
      - The write's bytes take precedence over the fill data. All reads answered by the same fill
        return the merged line, including reads that joined before the write.
+   * - A beat to a line whose miss failed (GO_ERR, or an HBM read answered SLVERR or DECERR)
+       while that miss is being completed
+     - The failed miss is completed in one step, which answers SLVERR to the beat that started it
+       and to every beat that joined it (five beats at most) and returns the way to I. A beat of
+       the line that reaches the cache after that step, or finds the five places taken, starts a
+       new miss and gets the outcome of that miss. Beats of one line reach the cache in the order
+       in which the port accepted their ARs or W beats, so among the reads, and among the writes,
+       the beats that joined come before those that did not. A beat answered before the GO_ERR
+       is at ``rsp_valid_i`` or the failing R beat is taken did not join. A beat whose AR or W
+       beat is accepted after the port has sent an R beat or B that the failed miss answered, or
+       after a new request for the line (RdShared, RdOwn or HBM read) has been sent, does not
+       join. For any other beat of the line either outcome is correct, and a checker must accept
+       both.
    * - A miss to a line whose eviction is not yet acknowledged
      - The line's request is sent only after its WbAck or HBM write response. The read then
        returns the evicted data or newer.
