@@ -1104,9 +1104,9 @@ the order is free, either order is correct and a checker must accept both.
        the beats that joined come before those that did not. A beat answered before the GO_ERR
        is at ``rsp_valid_i`` or the failing R beat is taken did not join. A beat whose AR or W
        beat is accepted after the port has sent an R beat or B that the failed miss answered, or
-       after a new request for the line (RdShared, RdOwn or HBM read) has been sent, does not
-       join. For any other beat of the line either outcome is correct, and a checker must accept
-       both.
+       after a request for the line (RdShared, RdOwn or HBM read) has been sent later than the
+       GO_ERR or the failing R beat, does not join. For any other beat of the line either outcome
+       is correct, and a checker must accept both.
    * - A miss to a line whose eviction is not yet acknowledged
      - The line's request is sent only after its WbAck or HBM write response. The read then
        returns the evicted data or newer.
