@@ -392,12 +392,13 @@ The home answers GO_ERR when it holds the line's region as owned by a device, fo
 this instance's owner table is older than the home's view. A write burst gets SLVERR on B when
 any of its beats got SLVERR, and OKAY otherwise. The port does not return DECERR.
 
-The beats of a burst are carried out one by one and are not undone. A write beat that is answered
-OKAY is written also when B is SLVERR because another beat failed, and a write beat answered
-SLVERR writes none of its bytes. B does not tell the master which beats were written.
+Each write beat completes with OKAY or SLVERR on its own, and a completed beat is not undone. A
+beat that completed OKAY is written also when B is SLVERR because another beat of the burst
+failed, and a beat that completed SLVERR writes none of its bytes. B does not tell the master
+which beats were written.
 
-A write beat answered OKAY completes only once its line is held in E or M with the beat's bytes
-merged. When B is sent, the beats of the burst that were answered OKAY are therefore visible to
+A write beat that reaches the cache completes OKAY only once its line is held in E or M with the
+beat's bytes merged. When B is sent, the beats of the burst that were answered OKAY are therefore visible to
 all agents, and a read that any agent starts afterwards returns those bytes or newer ones.
 
 Ordering
@@ -1038,7 +1039,7 @@ such a flip can meet HBM write errors on its own region, and if the new owner is
 sends RegionRelease. The home accepts a release from the owner, and its record of a region that
 an instance owns changes only through that instance's own release or reset, which also resets
 the instance's owner table. Legal software therefore never sees a refused RegionAck in a flip
-whose walk had HBM write errors. If a home refuses the release anyway, both are recorded. Step 4
+whose walk had HBM write errors. If the home refuses the release anyway, both are recorded. Step 4
 waits for the HBM write responses before the release is sent, so the HBM write errors are
 recorded first, and ``ERR_FIRST`` shows the HBM write cause when ``ERR_STATUS`` [3:0] was zero.
 The owner table keeps this instance as the owner, and the data of the failed writes is lost.
@@ -1102,10 +1103,10 @@ the order is free, either order is correct and a checker must accept both.
        new miss and gets the outcome of that miss. Beats of one line reach the cache in the order
        in which the port accepted their ARs or W beats, so among the reads, and among the writes,
        the beats that joined come before those that did not. A beat answered before the GO_ERR
-       is at ``rsp_valid_i`` or the failing R beat is taken did not join. A beat whose AR or W
-       beat is accepted after the port has sent an R beat or B that the failed miss answered, or
-       after a request for the line (RdShared, RdOwn or HBM read) has been sent later than the
-       GO_ERR or the failing R beat, does not join. For any other beat of the line either outcome
+       is at ``rsp_valid_i`` or the failing R beat is taken did not join. A read beat whose AR,
+       or a write beat whose W beat, is accepted after the port has sent an R beat or B that the
+       failed miss answered, or after a request for the line (RdShared, RdOwn or HBM read) has
+       been sent later than the GO_ERR or the failing R beat, does not join. For any other beat of the line either outcome
        is correct, and a checker must accept both.
    * - A miss to a line whose eviction is not yet acknowledged
      - The line's request is sent only after its WbAck or HBM write response. The read then
