@@ -398,8 +398,9 @@ failed, and a beat that completed SLVERR writes none of its bytes. B does not te
 which beats were written.
 
 A write beat that reaches the cache completes OKAY only once its line is held in E or M with the
-beat's bytes merged. When B is sent, the beats of the burst that were answered OKAY are therefore visible to
-all agents, and a read that any agent starts afterwards returns those bytes or newer ones.
+beat's bytes merged. When B is sent, the beats of the burst that completed OKAY are therefore
+visible to all agents, and a read that any agent starts afterwards returns those bytes or newer
+ones.
 
 Ordering
 --------
