@@ -332,7 +332,11 @@ flagged here as a protocol error, because the link cannot tell whether it was ex
 
 The register file latches the read data and PSLVERR in the setup phase of each transfer and
 drives them in the access phase from registers. It records error events from the link, the
-trackers, the table, the HBM master and the sequencer, and registers ``irq_o``.
+trackers, the table, the HBM master and the sequencer, and registers ``irq_o``. The reserved
+opcode and RegionAck checks act on the link's input registers, and the HBM master registers its
+error flags after the R or B handshake, so these errors reach the register file one cycle after
+their port event. The trackers and the table judge a GO, GO_ERR, FDAT beat or WbAck after the
+link's input register and register their unexpected-message flags once more, which adds a cycle.
 
 
 RAMs
