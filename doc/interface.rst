@@ -1025,7 +1025,8 @@ A line, tracker, table entry or burst belongs to the region when bits [47:21] of
 6. On success the new owner is written to the owner table and ``DONE`` is set. On a refusal the
    owner table is left unchanged, and ``ERROR`` and ``ERR_STATUS.REGION_ACK`` are set. In both
    cases ``IRQ_STATUS.FLIP_DONE`` is set, ``BUSY`` clears and the port accepts the held bursts,
-   all in the same cycle.
+   all in the same cycle. After a RegionAck that is at ``rsp_valid_i`` in cycle *t*, that cycle
+   is *t* + 2, the cycle in which ``ERR_STATUS`` shows a refusal.
 
 A change of ownership is a system sequence run by software. The region is first flipped in each
 instance that is not the new owner, so that their copies are written back, and then in the new
