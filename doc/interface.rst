@@ -358,9 +358,10 @@ with SLVERR and makes no cache access.
 Other illegal bursts, such as a FIXED burst of more than 16 beats or an INCR burst that crosses a
 4 KiB boundary, are not checked and are carried out beat by beat.
 
-An exclusive access (``lock`` set) is performed as a normal access and answered OKAY. EXOKAY is
-never returned, so the port appears to a master as a slave without an exclusive monitor.
-``cache`` and ``prot`` are ignored.
+An exclusive access (``lock`` set) is performed and answered as a normal access. Each of its
+beats gets SLVERR in the cases given under Responses and OKAY otherwise, and EXOKAY is never
+returned, so the port appears to a master as a slave without an exclusive monitor. ``cache`` and
+``prot`` are ignored.
 
 The owner table is looked up for each beat. A beat to a foreign line completes with SLVERR and
 no cache access, also when it is a write beat with no strobe set. The beats of one burst can therefore get different responses when the burst
@@ -391,10 +392,15 @@ The home answers GO_ERR when it holds the line's region as owned by a device, fo
 this instance's owner table is older than the home's view. A write burst gets SLVERR on B when
 any of its beats got SLVERR, and OKAY otherwise. The port does not return DECERR.
 
-A write beat that reaches the cache completes only once its line is held in E or M with the
-beat's bytes merged. When B
-is sent, the whole burst is therefore visible to all agents, and a read that any agent starts
-afterwards returns those bytes or newer ones.
+Each write beat completes with OKAY or SLVERR on its own, and a completed beat is not undone. A
+beat that completed OKAY is written also when B is SLVERR because another beat of the burst
+failed, and a beat that completed SLVERR writes none of its bytes. B does not tell the master
+which beats were written.
+
+A write beat that reaches the cache completes OKAY only once its line is held in E or M with the
+beat's bytes merged. When B is sent, the beats of the burst that completed OKAY are therefore
+visible to all agents, and a read that any agent starts afterwards returns those bytes or newer
+ones.
 
 Ordering
 --------
@@ -839,12 +845,15 @@ Fields
      - [15:0]
      - ``WRITTEN_BACK``
      - RO
-     - Dirty lines of the region written back by the walk.
+     - Dirty lines of the region evicted by the walk. A line is counted when it leaves its way,
+       so a line whose HBM write fails afterwards is counted, and the failure is recorded as
+       ``ERR_STATUS.HBM_WRITE``. A line of the region that another miss evicts as its victim
+       during the flip is not counted.
    * - ``FLIP_COUNT``
      - [31:16]
      - ``INVALIDATED``
      - RO
-     - Clean lines of the region invalidated by the walk.
+     - Clean lines of the region invalidated by the walk, counted in the same way.
    * - ``IRQ_STATUS``, ``IRQ_ENABLE``
      - [0]
      - ``FLIP_DONE``
@@ -925,14 +934,61 @@ Fields
 Errors and interrupts
 ---------------------
 
+The block records the errors that ``ERR_STATUS`` lists. Recording an error sets its bits in
+``ERR_STATUS`` and sets ``IRQ_STATUS.ERROR``. Each error is recorded a fixed number of cycles
+after its event at the ports, as the table below gives, counted from the cycle *t* in which the
+message is valid at the link input or the HBM response is taken. ``ERR_STATUS``, ``ERR_FIRST``,
+``ERR_ADDR_LO``, ``ERR_ADDR_HI``, ``IRQ_STATUS`` and ``irq_o`` show the error from the cycle
+after it is recorded, so an APB read whose setup phase is in that cycle or later returns it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Error
+     - Event in cycle *t*
+     - Recorded in
+   * - ``RESERVED_OP``
+     - ``rsp_valid_i`` with opcode 4 to 7, or ``snp_valid_i`` with opcode 3
+     - *t* + 1
+   * - ``UNEXP_RACK``
+     - ``rsp_valid_i`` with a RegionAck that no flip waits for
+     - *t* + 1
+   * - ``UNEXP_GO``, ``UNEXP_WBACK``
+     - ``rsp_valid_i`` with an unexpected GO, GO_ERR or WbAck
+     - *t* + 2
+   * - ``UNEXP_DATA``
+     - ``fdat_valid_i`` with an unexpected beat
+     - *t* + 2
+   * - ``HBM_READ``
+     - ``m_r_valid_i`` and ``m_r_ready_o`` high, ``resp`` SLVERR or DECERR
+     - *t* + 1
+   * - ``HBM_WRITE``
+     - ``m_b_valid_i`` and ``m_b_ready_o`` high, ``resp`` SLVERR or DECERR
+     - *t* + 1
+   * - ``REGION_ACK``
+     - ``rsp_valid_i`` with a RegionAck that has ``err`` set, while the flip waits for it
+     - *t* + 1
+
+Other failures record nothing in ``ERR_STATUS`` or ``IRQ_STATUS`` and do not change ``irq_o``:
+
+* a GO_ERR that answers an issued request (only an unexpected GO_ERR is a protocol error),
+* SLVERR on the cluster port for an illegal burst, a foreign line or a GO_ERR,
+* a transfer that completes with PSLVERR, including a refused flip start.
+
+An HBM read error is recorded once, as ``HBM_READ``, however many cluster beats it answers with
+SLVERR.
+
 An error is first when ``ERR_STATUS`` [3:0] is zero in the cycle in which the error is recorded,
 after any software clear of that cycle.
 Its cause is loaded into ``ERR_FIRST`` and its address into ``ERR_ADDR_LO`` and ``ERR_ADDR_HI``,
 and they hold until a later error is first. Clearing bits [12:8] alone therefore does not let a
-new error be captured. The address is the line address of an HBM read or write error and the base
-address of the region of a refused RegionAck. A protocol error loads zero, because an unexpected
-message carries no address that the block can trust. When several errors are recorded in one
-cycle, the lowest cause code among them is loaded, with the address of that error.
+new error be captured. The address is a 48-bit byte address. For an HBM read or write error it is
+the address of the failing line as sent on AR or AW, with bits [5:0] zero. For a refused RegionAck
+it is the base address of the flip's region, with bits [20:0] zero. A protocol error loads zero,
+because an unexpected message carries no address that the block can trust. When several errors
+are recorded in one cycle, the lowest cause code among them is loaded, with the address of that
+error.
 
 When the hardware sets a W1C bit in the cycle in which software clears it, the bit stays set. An
 error recorded in the access phase of the write that clears ``ERR_STATUS`` [3:0] therefore stays
@@ -969,7 +1025,8 @@ A line, tracker, table entry or burst belongs to the region when bits [47:21] of
 6. On success the new owner is written to the owner table and ``DONE`` is set. On a refusal the
    owner table is left unchanged, and ``ERROR`` and ``ERR_STATUS.REGION_ACK`` are set. In both
    cases ``IRQ_STATUS.FLIP_DONE`` is set, ``BUSY`` clears and the port accepts the held bursts,
-   all in the same cycle.
+   all in the same cycle. After a RegionAck that is at ``rsp_valid_i`` in cycle *t*, that cycle
+   is *t* + 2, the cycle in which ``ERR_STATUS`` shows a refusal.
 
 A change of ownership is a system sequence run by software. The region is first flipped in each
 instance that is not the new owner, so that their copies are written back, and then in the new
@@ -978,6 +1035,18 @@ owner are both other than this instance sends no message and only writes the own
 is how software brings the view of an instance up to date after that instance was reset. A flip
 to the owner that the table already holds still drains and walks, so it writes back and
 invalidates the lines of the region in this instance, and then ends without a message.
+
+Only a flip that starts with this instance as the owner has local lines of its region, so only
+such a flip can meet HBM write errors on its own region, and if the new owner is another agent it
+sends RegionRelease. The home accepts a release from the owner, and its record of a region that
+an instance owns changes only through that instance's own release or reset, which also resets
+the instance's owner table. Legal software therefore never sees a refused RegionAck in a flip
+whose walk had HBM write errors. If the home refuses the release anyway, both are recorded. Step 4
+waits for the HBM write responses before the release is sent, so the HBM write errors are
+recorded first, and ``ERR_FIRST`` shows the HBM write cause when ``ERR_STATUS`` [3:0] was zero.
+The owner table keeps this instance as the owner, and the data of the failed writes is lost.
+HBM write errors of other regions can be recorded during any flip, and they follow the rules under
+Errors and interrupts.
 
 
 Throughput and latency
@@ -1028,6 +1097,19 @@ the order is free, either order is correct and a checker must accept both.
    * - A write that joins a miss already in flight for its line
      - The write's bytes take precedence over the fill data. All reads answered by the same fill
        return the merged line, including reads that joined before the write.
+   * - A beat to a line whose miss failed (GO_ERR, or an HBM read answered SLVERR or DECERR)
+       while that miss is being completed
+     - The failed miss is completed in one step, which answers SLVERR to the beat that started it
+       and to every beat that joined it (five beats at most) and returns the way to I. A beat of
+       the line that reaches the cache after that step, or finds the five places taken, starts a
+       new miss and gets the outcome of that miss. Beats of one line reach the cache in the order
+       in which the port accepted their ARs or W beats, so among the reads, and among the writes,
+       the beats that joined come before those that did not. A beat answered before the GO_ERR
+       is at ``rsp_valid_i`` or the failing R beat is taken did not join. A read beat whose AR,
+       or a write beat whose W beat, is accepted after the port has sent an R beat or B that the
+       failed miss answered, or after a request for the line (RdShared, RdOwn or HBM read) has
+       been sent later than the GO_ERR or the failing R beat, does not join. For any other beat of the line either outcome
+       is correct, and a checker must accept both.
    * - A miss to a line whose eviction is not yet acknowledged
      - The line's request is sent only after its WbAck or HBM write response. The read then
        returns the evicted data or newer.
