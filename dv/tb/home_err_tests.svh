@@ -3,7 +3,10 @@ typedef enum int {
   SourceRspReserved,
   SourceHbmRead,
   SourceHbmWrite,
-  SourceRegionAck
+  SourceRegionAck,
+  SourceUnexpGo,
+  SourceUnexpWback,
+  SourceUnexpData
 } err_source_e;
 
 // one error of a trial, aimed at a record cycle relative to the trial's aim
@@ -11,6 +14,7 @@ typedef struct {
   err_source_e kind;
   int offset;
   line_t line;
+  int tag;
   longint planned;
 } err_event_t;
 
@@ -24,6 +28,23 @@ typedef enum int {
   BeatHbmRead
 } err_beat_e;
 
+// a message or response at the device ports, by the cycle in which it was valid there
+typedef enum int {
+  PortRsp,
+  PortFdat,
+  PortSnpReserved,
+  PortHbmReadErr,
+  PortHbmWriteErr
+} err_port_e;
+
+typedef struct {
+  longint cycle;
+  err_port_e kind;
+  int op;
+  int tag;
+  bit err;
+} err_port_event_t;
+
 virtual class chc_err_test extends chc_own_test;
 
   localparam longint Held = 64'h7fff_ffff_ffff_ffff;
@@ -35,28 +56,172 @@ virtual class chc_err_test extends chc_own_test;
   bit irq_before[Devices];
   bit edges_watched;
 
+  // port events, and the cycle until which each tracker and table entry counts as busy
+  err_port_event_t port_events[Devices][$];
+  longint tracker_busy[Devices][Trackers];
+  longint entry_busy[Devices][TableEntries];
+
   function new(chc_home home, string name);
     super.new(home, name);
   endfunction
 
+  // the values at a rising edge belong to the cycle that the falling edge after it numbers less one
   task watch_edges();
+    err_port_event_t seen[Devices][$];
     forever begin
       @(posedge home.vif[0].clk_i);
       for (int dev = 0; dev < Devices; dev++) begin
-        if (home.vif[dev].rsp_valid !== 1'b1 || home.vif[dev].rsp_msg.op != RspGoErr) continue;
-        go_errs[dev]++;
-        if (home.hbm_vif.r_valid[dev] === 1'b1 && home.hbm_vif.r_ready[dev] === 1'b1 &&
-            home.hbm_vif.r[dev].resp != RespOkay)
-          go_err_meets[dev]++;
+        seen[dev].delete();
+        if (home.vif[dev].rsp_valid === 1'b1 && home.vif[dev].rsp_msg.op == RspGoErr) begin
+          go_errs[dev]++;
+          if (home.hbm_vif.r_valid[dev] === 1'b1 && home.hbm_vif.r_ready[dev] === 1'b1 &&
+              home.hbm_vif.r[dev].resp != RespOkay)
+            go_err_meets[dev]++;
+        end
+        sample_port(dev, seen[dev]);
       end
       @(negedge home.vif[0].clk_i);
       for (int dev = 0; dev < Devices; dev++) begin
         bit level = home.vif[dev].irq === 1'b1;
         if (level && !irq_before[dev]) irq_rises[dev].push_back(home.cycle());
         irq_before[dev] = level;
+        foreach (seen[dev][i]) begin
+          seen[dev][i].cycle = home.cycle() - 1;
+          port_events[dev].push_back(seen[dev][i]);
+          note_busy(dev, seen[dev][i]);
+        end
       end
     end
   endtask
+
+  function void sample_port(int dev, ref err_port_event_t seen[$]);
+    virtual chc_link_if vif = home.vif[dev];
+    err_port_event_t ev;
+    ev = '{default: 0};
+    if (vif.rsp_valid === 1'b1) begin
+      ev.kind = PortRsp;
+      ev.op = int'(vif.rsp_msg.op);
+      ev.tag = int'(vif.rsp_msg.tag);
+      ev.err = vif.rsp_msg.err;
+      seen.push_back(ev);
+    end
+    if (vif.fdat_valid === 1'b1) begin
+      ev.kind = PortFdat;
+      ev.tag  = int'(vif.fdat_msg.tag);
+      seen.push_back(ev);
+    end
+    if (vif.snp_valid === 1'b1 && vif.snp_msg.op == 2'd3) begin
+      ev.kind = PortSnpReserved;
+      seen.push_back(ev);
+    end
+    if (home.hbm_vif.r_valid[dev] === 1'b1 && home.hbm_vif.r_ready[dev] === 1'b1) begin
+      ev.kind = PortHbmReadErr;
+      ev.tag = int'(home.hbm_vif.r[dev].id);
+      ev.err = home.hbm_vif.r[dev].resp inside {RespSlvErr, RespDecErr};
+      seen.push_back(ev);
+    end
+    if (home.hbm_vif.b_valid[dev] === 1'b1 && home.hbm_vif.b_ready[dev] === 1'b1) begin
+      ev.kind = PortHbmWriteErr;
+      ev.tag = int'(home.hbm_vif.b[dev].id);
+      ev.err = home.hbm_vif.b[dev].resp inside {RespSlvErr, RespDecErr};
+      seen.push_back(ev);
+    end
+
+    // requests open a tracker or an entry, which stays busy until long after its answer
+    ev.kind = PortRsp;
+    ev.op = -1;
+    ev.err = 1'b0;
+    if (vif.link_active === 1'b1 && vif.req_valid === 1'b1) begin
+      ev.tag = int'(vif.req_msg.tag);
+      if (vif.req_msg.op inside {ReqRdShared, ReqRdOwn}) tracker_busy[dev][ev.tag] = Held;
+      if (vif.req_msg.op inside {ReqCleanEvict, ReqDirtyEvict}) entry_busy[dev][ev.tag] = Held;
+    end
+    if (home.hbm_vif.ar_valid[dev] === 1'b1 && home.hbm_vif.ar_ready[dev] === 1'b1)
+      tracker_busy[dev][int'(home.hbm_vif.ar[dev].id)] = Held;
+    if (home.hbm_vif.aw_valid[dev] === 1'b1 && home.hbm_vif.aw_ready[dev] === 1'b1)
+      entry_busy[dev][int'(home.hbm_vif.aw[dev].id)] = Held;
+  endfunction
+
+  function void note_busy(int dev, err_port_event_t ev);
+    longint busy_end = ev.cycle + 300;
+    case (ev.kind)
+      PortRsp: begin
+        if (ev.op inside {RspGo, RspGoErr}) tracker_busy[dev][ev.tag] = busy_end;
+        if (ev.op == RspWbAck) entry_busy[dev][ev.tag] = busy_end;
+      end
+      PortFdat: tracker_busy[dev][ev.tag] = busy_end;
+      PortHbmReadErr: tracker_busy[dev][ev.tag] = busy_end;
+      PortHbmWriteErr: entry_busy[dev][ev.tag] = busy_end;
+      default: ;
+    endcase
+  endfunction
+
+  // a tracker or table entry that has been idle for a while
+  function int free_tag(int dev, bit entry);
+    int free[$];
+    for (int i = 0; i < Trackers; i++) begin
+      longint busy_end = entry ? entry_busy[dev][i] : tracker_busy[dev][i];
+      if (busy_end < home.cycle()) free.push_back(i);
+    end
+    if (free.size() == 0) begin
+      fail($sformatf("instance %0d has no idle %s", dev, entry ? "table entry" : "tracker"));
+      return 0;
+    end
+    return free[$urandom_range(free.size() - 1)];
+  endfunction
+
+  // the first event of a kind at or after a cycle, -1 when there is none
+  function longint port_cycle(int dev, err_port_e kind, int op, int tag, longint from);
+    foreach (port_events[dev][i]) begin
+      err_port_event_t ev = port_events[dev][i];
+      if (ev.cycle < from || ev.kind != kind) continue;
+      if (op >= 0 && ev.op != op) continue;
+      if (tag >= 0 && ev.tag != tag) continue;
+      if (kind inside {PortHbmReadErr, PortHbmWriteErr} && !ev.err) continue;
+      return ev.cycle;
+    end
+    return -1;
+  endfunction
+
+  // a message of the test's own, placed in the queue by its due cycle
+  function void place_rsp(int dev, rsp_msg_t msg, longint due, bit stray);
+    home_out_rsp_t entry;
+    int at = home.link[dev].rsp_q.size();
+    entry.msg = msg;
+    entry.due = due;
+    entry.seq = ++home.link[dev].rsp_seq_queued;
+    entry.stray = stray;
+    foreach (home.link[dev].rsp_q[i]) begin
+      if (home.link[dev].rsp_q[i].due > due) begin
+        at = i;
+        break;
+      end
+    end
+    home.link[dev].rsp_q.insert(at, entry);
+    if (home.link[dev].last_rsp_due < due) home.link[dev].last_rsp_due = due;
+  endfunction
+
+  function void place_fdat(int dev, dat_msg_t msg, longint due);
+    home_out_dat_t entry;
+    int at = home.link[dev].fdat_q.size();
+    entry.msg = msg;
+    entry.due = due;
+    foreach (home.link[dev].fdat_q[i]) begin
+      if (home.link[dev].fdat_q[i].due > due) begin
+        at = i;
+        break;
+      end
+    end
+    home.link[dev].fdat_q.insert(at, entry);
+    if (home.link[dev].last_fdat_due < due) home.link[dev].last_fdat_due = due;
+  endfunction
+
+  // a held answer moved to its new due cycle, behind the messages due before it
+  function void move_rsp(int dev, int index, longint due);
+    home_out_rsp_t entry = home.link[dev].rsp_q[index];
+    home.link[dev].rsp_q.delete(index);
+    place_rsp(dev, entry.msg, due, entry.stray);
+  endfunction
 
   task start_edges();
     start_watch();
@@ -121,6 +286,7 @@ class chc_test_err_first_cause extends chc_err_test;
   int latency[err_source_e];
   int unsigned collisions;
   int unsigned trials_on_time;
+  int unsigned latency_checks;
 
   err_event_t events[$];
   bit read_done[$];
@@ -146,7 +312,38 @@ class chc_test_err_first_cause extends chc_err_test;
       SourceHbmRead: return ErrHbmRead;
       SourceHbmWrite: return ErrHbmWrite;
       SourceRegionAck: return ErrRegionAck;
+      SourceUnexpGo: return ErrProtocol | ErrUnexpGo;
+      SourceUnexpWback: return ErrProtocol | ErrUnexpWback;
+      SourceUnexpData: return ErrProtocol | ErrUnexpData;
       default: return ErrProtocol | ErrReservedOp;
+    endcase
+  endfunction
+
+  // the cycle after the port event in which the table of the specification records each error
+  static function int table_latency(err_source_e kind);
+    return kind inside {SourceUnexpGo, SourceUnexpWback, SourceUnexpData} ? 2 : 1;
+  endfunction
+
+  // the cycle in which the event of a trial was valid at the ports
+  function longint seen_at(err_event_t ev, longint from);
+    case (ev.kind)
+      SourceSnpReserved: return port_cycle(dev, PortSnpReserved, -1, -1, from);
+      SourceRspReserved: begin
+        for (int op = 4; op < 8; op++) begin
+          longint cycle = port_cycle(dev, PortRsp, op, -1, from);
+          if (cycle >= 0) return cycle;
+        end
+        return -1;
+      end
+      SourceHbmRead: return port_cycle(dev, PortHbmReadErr, -1, -1, from);
+      SourceHbmWrite: return port_cycle(dev, PortHbmWriteErr, -1, -1, from);
+      SourceRegionAck: return port_cycle(dev, PortRsp, int'(RspRegionAck), -1, from);
+      SourceUnexpGo: begin
+        longint go = port_cycle(dev, PortRsp, int'(RspGo), ev.tag, from);
+        return go >= 0 ? go : port_cycle(dev, PortRsp, int'(RspGoErr), ev.tag, from);
+      end
+      SourceUnexpWback: return port_cycle(dev, PortRsp, int'(RspWbAck), ev.tag, from);
+      default: return port_cycle(dev, PortFdat, -1, ev.tag, from);
     endcase
   endfunction
 
@@ -273,7 +470,7 @@ class chc_test_err_first_cause extends chc_err_test;
       SourceHbmWrite: home.hbm.write_release[events[k].line] = cycle;
       SourceRegionAck: begin
         int index = region_ack_index();
-        if (index >= 0) home.link[dev].rsp_q[index].due = cycle;
+        if (index >= 0) move_rsp(dev, index, cycle);
       end
       SourceSnpReserved: begin
         snp_msg_t msg;
@@ -288,7 +485,26 @@ class chc_test_err_first_cause extends chc_err_test;
         msg.grant = GrantS;
         msg.err = 1'b0;
         msg.tag = 6'($urandom);
-        void'(home.link[dev].queue_rsp(msg, '0, 1'b0, cycle - longint'(home.cfg.latency_out())));
+        place_rsp(dev, msg, cycle, 1'b0);
+      end
+
+      // a GO or GO_ERR for an idle tracker, a WbAck for an idle entry, a beat for an idle tracker
+      SourceUnexpGo, SourceUnexpWback: begin
+        rsp_msg_t msg;
+        bit wback = events[k].kind == SourceUnexpWback;
+        events[k].tag = free_tag(dev, wback);
+        msg.op = wback ? RspWbAck : ($urandom_range(1) ? RspGo : RspGoErr);
+        msg.grant = grant_e'($urandom_range(1));
+        msg.err = 1'b0;
+        msg.tag = 6'(events[k].tag);
+        place_rsp(dev, msg, cycle, 1'b1);
+      end
+      SourceUnexpData: begin
+        dat_msg_t msg;
+        events[k].tag = free_tag(dev, 1'b0);
+        msg.tag = 6'(events[k].tag);
+        msg.data = random_data();
+        place_fdat(dev, msg, cycle);
       end
       default: ;
     endcase
@@ -327,6 +543,7 @@ class chc_test_err_first_cause extends chc_err_test;
 
   // one trial: every event aimed at its record cycle, then the registers read
   task trial(string what, err_event_t plan[$], bit calibrating = 0);
+    longint port_seen = -1;
     longint aim;
     longint start;
     longint rise;
@@ -379,9 +596,18 @@ class chc_test_err_first_cause extends chc_err_test;
     end
     addr = address_of(events[first]);
 
+    // an event off its planned cycle at the ports spoils the aim, whatever the block did
+    foreach (events[k]) begin
+      longint seen = seen_at(events[k], start);
+      if (seen != events[k].planned)
+        fail($sformatf("%s: %s at the ports in cycle %0d, planned for %0d", what,
+                       events[k].kind.name(), seen, events[k].planned));
+      if (k == 0) port_seen = seen;
+    end
+
     if (calibrating) begin
-      if (rise < 0) fail($sformatf("%s: irq_o never rose", what));
-      else latency[events[0].kind] = int'(rise - events[0].planned);
+      if (rise < 0 || port_seen < 0) fail($sformatf("%s: irq_o never rose", what));
+      else measured = int'(rise - port_seen) - 1;
     end else if (rise != aim + most + earliest) begin
       fail($sformatf("%s: irq_o rose in cycle %0d, aimed at %0d", what, rise, aim + most + earliest
            ));
@@ -395,28 +621,34 @@ class chc_test_err_first_cause extends chc_err_test;
     foreach (events[k]) finish(k);
   endtask
 
+  int measured;
+
   function err_event_t event_of(err_source_e kind, int offset);
     err_event_t ev;
     ev.kind = kind;
     ev.offset = offset;
     ev.line = '0;
+    ev.tag = 0;
     ev.planned = 0;
     return ev;
   endfunction
 
+  // each cause alone, twice: the cycle in which it is recorded must be the one of the table
   task calibrate(err_source_e kind);
     err_event_t plan[$];
-    int seen[2];
+    int expected = table_latency(kind);
     plan.push_back(event_of(kind, 0));
+    latency[kind] = expected + 1;
     for (int round = 0; round < 2; round++) begin
-      latency[kind] = 0;
+      measured = -1;
       trial($sformatf("%s alone", kind.name()), plan, 1'b1);
-      seen[round] = latency[kind];
+      $display("%s: %s recorded in t+%0d, the table gives t+%0d", name, kind.name(), measured,
+               expected);
+      if (measured != expected)
+        fail($sformatf("%s recorded in t+%0d, the table gives t+%0d", kind.name(), measured,
+                       expected));
+      else latency_checks++;
     end
-    if (seen[0] != seen[1])
-      fail($sformatf(
-           "%s recorded %0d and then %0d cycles after the port", kind.name(), seen[0], seen[1]));
-    $display("%s: %s recorded %0d cycles after it was driven", name, kind.name(), latency[kind]);
   endtask
 
   task pair(err_source_e first, err_source_e second);
@@ -452,12 +684,21 @@ class chc_test_err_first_cause extends chc_err_test;
     calibrate(SourceHbmRead);
     calibrate(SourceHbmWrite);
     calibrate(SourceRegionAck);
+    calibrate(SourceUnexpGo);
+    calibrate(SourceUnexpWback);
+    calibrate(SourceUnexpData);
+    if (latency_checks != 16)
+      fail($sformatf("%0d of 16 recording cycles measured", latency_checks));
 
     pair(SourceSnpReserved, SourceRegionAck);
     pair(SourceHbmRead, SourceHbmWrite);
     pair(SourceRspReserved, SourceHbmRead);
     pair(SourceHbmWrite, SourceRegionAck);
     pair(SourceSnpReserved, SourceHbmWrite);
+    pair(SourceUnexpGo, SourceHbmRead);
+    pair(SourceUnexpWback, SourceHbmWrite);
+    pair(SourceUnexpData, SourceRegionAck);
+    pair(SourceUnexpData, SourceHbmRead);
 
     plan = '{event_of(SourceHbmRead, 0), event_of(SourceHbmWrite, 0), event_of(SourceRegionAck, 0)};
     trial("hbm read, hbm write and RegionAck together", plan);
@@ -475,9 +716,24 @@ class chc_test_err_first_cause extends chc_err_test;
         event_of(SourceSnpReserved, 1)
     };
     trial("hbm write and RegionAck, a cycle before the others", plan);
+    plan = '{
+        event_of(SourceUnexpGo, 0),
+        event_of(SourceUnexpData, 0),
+        event_of(SourceHbmRead, 0),
+        event_of(SourceHbmWrite, 0),
+        event_of(SourceRegionAck, 0)
+    };
+    trial("unexpected GO and data with hbm read, hbm write and RegionAck", plan);
+    plan = '{
+        event_of(SourceHbmWrite, 0),
+        event_of(SourceRegionAck, 0),
+        event_of(SourceUnexpData, 1),
+        event_of(SourceSnpReserved, 1)
+    };
+    trial("hbm write and RegionAck, a cycle before unexpected data", plan);
 
-    // five pairs at offset 0 and three trials of three or four causes
-    expected = 5 + 3;
+    // nine pairs at offset 0 and five trials of three to five causes
+    expected = 9 + 5;
     $display("%s: %0d trials on their aimed cycle, %0d collisions in one cycle", name,
              trials_on_time, collisions);
     if (collisions != expected)
@@ -493,8 +749,8 @@ class chc_test_err_first_cause extends chc_err_test;
 
 endclass
 
-// beats of one burst, and R and B of different IDs, that meet several SLVERR causes
-class chc_test_err_burst_causes extends chc_err_test;
+// bursts whose beats meet the SLVERR causes of the regions set up by the test
+virtual class chc_err_burst_test extends chc_err_test;
 
   int dev;
   int other;
@@ -507,8 +763,8 @@ class chc_test_err_burst_causes extends chc_err_test;
   int unsigned mixed_bursts;
   int unsigned cause_count[err_beat_e];
 
-  function new(chc_home home);
-    super.new(home, "err_burst_causes");
+  function new(chc_home home, string name);
+    super.new(home, name);
   endfunction
 
   function err_beat_e beat_cause(bit write, bit illegal, line_t line, strb_t strb);
@@ -526,14 +782,14 @@ class chc_test_err_burst_causes extends chc_err_test;
     return cause inside {BeatIllegal, BeatForeign, BeatGoErr, BeatHbmRead};
   endfunction
 
-  function axi_ax_t ax_of(axi_id_t id, addr_t addr, int len, int size, int burst);
+  function axi_ax_t ax_of(axi_id_t id, addr_t addr, int len, int size, int burst, bit lock = 0);
     axi_ax_t ax;
     ax.id = id;
     ax.addr = addr;
     ax.len = 8'(len);
     ax.size = 3'(size);
     ax.burst = axi_burst_e'(burst);
-    ax.lock = 1'b0;
+    ax.lock = lock;
     ax.cache = 4'b0011;
     ax.prot = 3'b000;
     return ax;
@@ -653,7 +909,46 @@ class chc_test_err_burst_causes extends chc_err_test;
     return 0;
   endfunction
 
-  // R and B held at the port until every burst has its responses, then taken in the same cycles
+  // a home region, then one foreign (owned by the other instance), one that the home refuses
+  // (claimed by the other instance while this one's table still says home) and a local one
+  task setup_regions(region_t base);
+    own_flip_result_t result;
+    dev = $urandom_range(Devices - 1);
+    other = (dev + 1 + $urandom_range(Devices - 2)) % Devices;
+    code = owner_of_instance(inst_id_t'(dev));
+    home_region = base;
+    foreign = home_region + 10'd1;
+    refused = home_region + 10'd2;
+    local_region = home_region + 10'd3;
+    $display(
+        "%s: instance %0d, regions %0d home, %0d foreign (instance %0d), %0d claimed, %0d local",
+        name, dev, home_region, foreign, other, refused, local_region);
+    start_edges();
+    flip(dev, foreign, owner_of_instance(inst_id_t'(other)), 1'b0, result);
+    flip(other, refused, owner_of_instance(inst_id_t'(other)), 1'b0, result);
+    flip(dev, local_region, code, 1'b0, result);
+    clear_all(dev);
+  endtask
+
+  task restore_regions();
+    own_flip_result_t result;
+    reg_write(dev, RegErrStatus, '1);
+    reg_write(dev, RegIrqStatus, '1);
+    flip(dev, local_region, OwnerHome, 1'b0, result);
+    flip(dev, foreign, OwnerHome, 1'b0, result);
+    flip(other, refused, OwnerHome, 1'b0, result);
+  endtask
+
+endclass
+
+// beats of one burst, and R and B of different IDs, that meet several SLVERR causes
+class chc_test_err_burst_causes extends chc_err_burst_test;
+
+  function new(chc_home home);
+    super.new(home, "err_burst_causes");
+  endfunction
+
+  // R and B held at the port busy_end every burst has its responses, then taken in the same cycles
   task responses_together(string what, axi_ax_t reads[$], axi_ax_t writes[$], output int meets);
     int handles[$];
     bit expected[$][$];
