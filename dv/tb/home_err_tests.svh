@@ -762,6 +762,8 @@ virtual class chc_err_burst_test extends chc_err_test;
   bit faults[line_t];
   int unsigned mixed_bursts;
   int unsigned cause_count[err_beat_e];
+  data_t last_data[$];
+  line_t burst_lines[$];
 
   function new(chc_home home, string name);
     super.new(home, name);
@@ -835,6 +837,8 @@ virtual class chc_err_burst_test extends chc_err_test;
       data.push_back(random_data());
     end
     if (causes.num() > 1) mixed_bursts++;
+    last_data = data;
+    burst_lines = lines;
     handle = cluster.start_axi(dev, write, ax, illegal, data, strb, expected);
   endtask
 
@@ -1486,6 +1490,299 @@ class chc_test_err_apb_flip extends chc_err_test;
 
 endclass
 
+// ERR_ADDR of each cause: the line of an hbm error, the region of a refused RegionAck, zero for a
+// protocol error, and no change while an earlier error is held
+class chc_test_err_addr extends chc_err_burst_test;
+
+  int unsigned checked;
+
+  function new(chc_home home);
+    super.new(home, "err_addr");
+  endfunction
+
+  task wait_recorded(string what);
+    int waited = 0;
+    logic [ApbDataWidth-1:0] status;
+    do begin
+      home.wait_cycles(4);
+      reg_read(dev, RegIrqStatus, status);
+    end while (!status[1] && waited++ < 500);
+    if (!status[1]) fail($sformatf("%s: no error recorded", what));
+  endtask
+
+  task expect_first(logic [ApbDataWidth-1:0] status, int cause, addr_t addr, string what);
+    check_errors(dev, status, cause, addr, what);
+    checked++;
+  endtask
+
+  // one narrow or unaligned access whose miss fails at hbm
+  task hbm_read_error(string what, bit write, axi_ax_t ax, addr_t failing);
+    strb_t strb[$];
+    arm_fault(failing);
+    if (write) for (int n = 0; n <= int'(ax.len); n++) strb.push_back(random_strb() | 1);
+    burst(what, write, ax, 1'b0, strb);
+    fault_used(failing);
+    wait_recorded(what);
+  endtask
+
+  task protocol_error(int kind);
+    rsp_msg_t msg;
+    msg.grant = GrantS;
+    msg.err = 1'b0;
+    msg.tag = 6'($urandom);
+    case (kind)
+      0: begin
+        msg.op = rsp_op_e'(3'(4 + $urandom_range(3)));
+        place_rsp(dev, msg, home.cycle() + 2, 1'b0);
+      end
+      1: begin
+        snp_msg_t snp;
+        snp.op = snp_op_e'(2'd3);
+        snp.addr = line_of(region_base(home_region) + 64);
+        snp.tag = home.link[dev].alloc_tag();
+        home.link[dev].queue_snp(snp, home.cycle());
+      end
+      2: begin
+        msg.op = RspRegionAck;
+        msg.err = 1'($urandom);
+        place_rsp(dev, msg, home.cycle() + 2, 1'b0);
+      end
+      3: begin
+        msg.op = RspGo;
+        msg.tag = 6'(free_tag(dev, 1'b0));
+        place_rsp(dev, msg, home.cycle() + 2, 1'b1);
+      end
+      4: begin
+        msg.op = RspWbAck;
+        msg.tag = 6'(free_tag(dev, 1'b1));
+        place_rsp(dev, msg, home.cycle() + 2, 1'b1);
+      end
+      default: begin
+        dat_msg_t beat;
+        beat.tag  = 6'(free_tag(dev, 1'b0));
+        beat.data = random_data();
+        place_fdat(dev, beat, home.cycle() + 2);
+      end
+    endcase
+    wait_recorded($sformatf("protocol error %0d", kind));
+  endtask
+
+  task body();
+    own_flip_result_t result;
+    logic [ApbDataWidth-1:0] status;
+    region_t high;
+    addr_t failing;
+    addr_t written[$];
+    line_t lost[$];
+    int index = 0;
+
+    setup_regions(region_t'(100 + 5 * $urandom_range(100)));
+    $display("%s: window base %h", name, home.cfg.hbm_base);
+
+    // hbm read errors: a byte read, a burst that crosses into the failing line, a partial write
+    failing = region_addr(local_region, 100);
+    hbm_read_error("byte read at offset 43", 1'b0, ax_of(1, failing + 43, 0, 0, 1), failing);
+    expect_first(ErrHbmRead, CauseHbmRead, failing, "byte read at offset 43");
+    clear_all(dev);
+    failing = region_addr(local_region, 201);
+    hbm_read_error("incr burst into the failing line", 1'b0, ax_of(
+                   2, failing - 64 + 48, 7, 4, 1), failing);
+    expect_first(ErrHbmRead, CauseHbmRead, failing, "incr burst into the failing line");
+    clear_all(dev);
+    failing = region_addr(local_region, 302);
+    hbm_read_error("write of the last byte", 1'b1, ax_of(3, failing + 63, 0, 0, 1), failing);
+    expect_first(ErrHbmRead, CauseHbmRead, failing, "write of the last byte");
+
+    // a protocol error after each of them loads zero
+    for (int kind = 0; kind < 6; kind++) begin
+      clear_all(dev);
+      failing = region_addr(local_region, 400 + kind);
+      hbm_read_error("read before a protocol error", 1'b0, ax_of(4, failing + 8, 0, 3, 1), failing);
+      clear_all(dev);
+      protocol_error(kind);
+      reg_read(dev, RegErrStatus, status);
+      if (status[3:0] != 4'b0001) fail($sformatf("protocol error %0d: ERR_STATUS %h", kind, status));
+      expect_reg(dev, RegErrFirst, CauseProtocol, $sformatf("protocol error %0d", kind));
+      expect_reg(dev, RegErrAddrLo, '0, $sformatf("protocol error %0d", kind));
+      expect_reg(dev, RegErrAddrHi, '0, $sformatf("protocol error %0d", kind));
+      checked++;
+    end
+
+    // with PROTOCOL still set, an hbm error is not first and leaves the address at zero
+    reg_write(dev, RegErrStatus, 32'h0000_1f00);
+    failing = region_addr(local_region, 500);
+    hbm_read_error("read while a protocol error is held", 1'b0, ax_of(5, failing, 0, 6, 1),
+                   failing);
+    reg_read(dev, RegErrStatus, status);
+    if (status[3:0] != 4'b0011) fail($sformatf("two held errors: ERR_STATUS %h", status));
+    expect_reg(dev, RegErrFirst, CauseProtocol, "hbm error behind a protocol error");
+    expect_reg(dev, RegErrAddrLo, '0, "hbm error behind a protocol error");
+    expect_reg(dev, RegErrAddrHi, '0, "hbm error behind a protocol error");
+    checked++;
+
+    // an hbm write error: dirty local lines written back by a flip to the same owner
+    clear_all(dev);
+    for (int w = 0; w < 3; w++) begin
+      addr_t addr = region_addr(local_region, 600 + 7 * w) + addr_t'($urandom_range(63));
+      cluster_write(dev, addr, random_data(), random_strb() | 1);
+      written.push_back({line_of(addr), 6'b0});
+    end
+    home.hbm.fail_next_write(line_of(written[1]), RespDecErr);
+    flip(dev, local_region, code, 1'b0, result);
+    if (home.hbm.write_faults.exists(line_of(written[1])))
+      fail("the flip never wrote the failing line");
+    lost.push_back(line_of(written[1]));
+    home.lines_lost(dev, lost);
+    expect_first(ErrHbmWrite, CauseHbmWrite, written[1], "hbm write error in a flip");
+    if (result.count[15:0] != 16'd3)
+      fail($sformatf("flip wrote back %0d lines, expected 3", result.count[15:0]));
+
+    // a refused claim of a region with all index bits set
+    clear_all(dev);
+    high = 10'h3ff - 10'($urandom_range(3));
+    flip(other, high, owner_of_instance(inst_id_t'(other)), 1'b0, result);
+    flip(dev, high, code, 1'b1, result);
+    expect_first(ErrRegionAck, CauseRegionAck, region_base(high), "refused claim");
+    expect_reg(dev, RegIrqStatus, IrqError | IrqFlipDone, "refused claim");
+    flip(other, high, OwnerHome, 1'b0, result);
+
+    $display("%s: %0d first-error addresses checked", name, checked);
+    if (checked != 12) fail($sformatf("%0d of 12 address checks ran", checked));
+    restore_regions();
+    wait_quiet();
+    home.print_stats();
+  endtask
+
+endclass
+
+// exclusive reads and writes meet every SLVERR cause and are answered as normal accesses
+class chc_test_err_exclusive extends chc_err_burst_test;
+
+  int unsigned exclusive_beats;
+
+  function new(chc_home home);
+    super.new(home, "err_exclusive");
+  endfunction
+
+  // an exclusive write whose OKAY beats must then read back merged into the lines as they were
+  task write_and_check(string what, axi_ax_t ax, bit illegal, strb_t strb[$]);
+    data_t previous[line_t];
+    bit expected_err[$];
+    line_t lines[$];
+    data_t expected[line_t];
+    line_t used[$];
+    int handle;
+    beat_lines(ax, illegal, lines);
+
+    // a failing line stays out of the cache, so its value is taken from hbm
+    foreach (lines[n]) begin
+      if (previous.exists(lines[n])) continue;
+      if (faults.exists(lines[n])) begin
+        previous[lines[n]] = home.mem_peek(lines[n]);
+      end else if (beat_cause(1'b0, 1'b0, lines[n], '1) == BeatOkay) begin
+        data_t value;
+        cluster_read(dev, {lines[n], 6'b0}, value);
+        previous[lines[n]] = value;
+      end
+    end
+    start_burst_of(what, 1'b1, ax, illegal, strb, handle, expected_err);
+    check_burst(what, 1'b1, handle, expected_err);
+    exclusive_beats += expected_err.size();
+    foreach (previous[line]) expected[line] = previous[line];
+    foreach (burst_lines[n])
+      if (!expected_err[n] && expected.exists(burst_lines[n]))
+        expected[burst_lines[n]] = chc_merge(expected[burst_lines[n]], last_data[n], strb[n]);
+    foreach (faults[line]) if (expected.exists(line)) used.push_back(line);
+    foreach (used[i]) fault_used({used[i], 6'b0});
+    foreach (expected[line])
+      cluster_read_expect(dev, {line, 6'b0}, expected[line], {what, ", read back"});
+  endtask
+
+  task read_check(string what, axi_ax_t ax, bit illegal);
+    strb_t none[$];
+    burst(what, 1'b0, ax, illegal, none);
+    exclusive_beats += int'(ax.len) + 1;
+  endtask
+
+  task body();
+    strb_t strb[$];
+    addr_t fault_addr;
+    logic [ApbDataWidth-1:0] status;
+    int rises;
+
+    setup_regions(region_t'(600 + 5 * $urandom_range(60)));
+    reg_write(dev, RegIrqEnable, IrqError);
+    rises = irq_rises[dev].size();
+
+    // clean exclusive accesses, a pair on one line and a narrow pair as software issues them
+    read_check("exclusive read of a home line", ax_of(1, region_base(home_region), 0, 6, 1, 1),
+               1'b0);
+    strb = '{'1};
+    write_and_check("exclusive write of the same home line", ax_of(
+                    1, region_base(home_region), 0, 6, 1, 1), 1'b0, strb);
+    read_check("exclusive read of a local line", ax_of(2, region_base(local_region), 1, 6, 1, 1),
+               1'b0);
+    strb = '{random_strb(), '1};
+    write_and_check("exclusive write of local lines", ax_of(2, region_base(local_region), 1, 6, 1, 1
+                    ), 1'b0, strb);
+    read_check("narrow exclusive read", ax_of(3, region_base(home_region) + 4096 + 8, 0, 2, 1, 1),
+               1'b0);
+    strb = '{64'h0000_0000_0000_0f00};
+    write_and_check("narrow exclusive write", ax_of(3, region_base(home_region) + 4096 + 8, 0, 2, 1,
+                                                     1), 1'b0, strb);
+
+    // illegal, foreign and GO_ERR beats, alone and beside OKAY beats
+    read_check("exclusive burst of type 3", ax_of(4, region_base(home_region) + 8192, 1, 6, 3, 1),
+               1'b1);
+    strb = '{'1, '1};
+    write_and_check("exclusive write burst of type 3", ax_of(
+                    4, region_base(home_region) + 8192, 1, 6, 3, 1), 1'b1, strb);
+    read_check("exclusive wrap of three beats", ax_of(5, region_base(local_region) + 8192, 2, 6, 2, 1
+               ), 1'b1);
+    read_check("exclusive read of a foreign line", ax_of(6, region_base(foreign), 0, 6, 1, 1), 1'b0);
+    strb = '{'1};
+    write_and_check("exclusive write of a foreign line", ax_of(6, region_base(foreign), 0, 6, 1, 1),
+                    1'b0, strb);
+    read_check("exclusive read answered GO_ERR", ax_of(7, region_base(refused), 0, 6, 1, 1), 1'b0);
+    write_and_check("exclusive write answered GO_ERR", ax_of(7, region_base(refused), 0, 6, 1, 1),
+                    1'b0, strb);
+    read_check("exclusive read from a home region into a foreign one", ax_of(
+               8, last_lines(home_region, 2), 3, 6, 1, 1), 1'b0);
+    strb = '{'1, random_strb(), '1, '1};
+    write_and_check("exclusive write from a claimed region into a local one", ax_of(
+                    9, last_lines(refused, 2), 3, 6, 1, 1), 1'b0, strb);
+
+    // none of these records an error
+    expect_reg(dev, RegErrStatus, '0, "exclusive accesses without an hbm error");
+    expect_reg(dev, RegIrqStatus, '0, "exclusive accesses without an hbm error");
+    if (irq_rises[dev].size() != rises) fail("irq_o rose without an error");
+
+    // hbm read errors
+    fault_addr = region_base(local_region) + 16384;
+    arm_fault(fault_addr);
+    read_check("exclusive read of a failing local line", ax_of(10, fault_addr, 0, 6, 1, 1), 1'b0);
+    fault_used(fault_addr);
+    fault_addr = region_base(local_region) + 20480 + 64;
+    arm_fault(fault_addr);
+    strb = '{'1, '1, random_strb()};
+    write_and_check("exclusive write across a failing local line", ax_of(
+                    11, fault_addr - 64, 2, 6, 1, 1), 1'b0, strb);
+    reg_read(dev, RegErrStatus, status);
+    if (status != ErrHbmRead) fail($sformatf("ERR_STATUS %h after two hbm read errors", status));
+
+    $display("%s: %0d exclusive beats of %0d kinds, GO_ERR %0d", name, exclusive_beats,
+             cause_count.num(), go_errs[dev]);
+    for (int c = BeatOkay; c <= BeatHbmRead; c++)
+      if (c != BeatNoAccess && !cause_count.exists(err_beat_e'(c)))
+        fail($sformatf("no exclusive beat of kind %s", err_beat_e'(c)));
+    reg_write(dev, RegIrqEnable, '0);
+    restore_regions();
+    wait_quiet();
+    home.print_stats();
+  endtask
+
+endclass
+
 function automatic chc_home_test chc_err_test_create(string name, chc_home home);
   case (name)
     "err_first_cause": begin
@@ -1498,6 +1795,14 @@ function automatic chc_home_test chc_err_test_create(string name, chc_home home)
     end
     "err_apb_flip": begin
       chc_test_err_apb_flip t = new(home);
+      return t;
+    end
+    "err_addr": begin
+      chc_test_err_addr t = new(home);
+      return t;
+    end
+    "err_exclusive": begin
+      chc_test_err_exclusive t = new(home);
       return t;
     end
     default: return null;
