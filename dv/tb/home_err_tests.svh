@@ -1783,6 +1783,135 @@ class chc_test_err_exclusive extends chc_err_burst_test;
 
 endclass
 
+// write bursts answered SLVERR on B: their OKAY beats are written and their SLVERR beats write
+// nothing; failures on the cluster port and on APB record no error
+class chc_test_err_write_beats extends chc_err_burst_test;
+
+  int unsigned okay_beats_read;
+  int unsigned failed_beats_read;
+
+  function new(chc_home home);
+    super.new(home, "err_write_beats");
+  endfunction
+
+  // the value of a line before a burst, from the instance itself or, for a line that it must not
+  // reach, from the owner of the region
+  task value_of(line_t line, int reader, output data_t value);
+    if (faults.exists(line)) value = home.mem_peek(line);
+    else cluster_read(reader, {line, 6'b0}, value);
+  endtask
+
+  function int reader_of(line_t line);
+    region_t region = line_region(line);
+    if (line_in_window(line, home.cfg.hbm_base) && (region == foreign || region == refused))
+      return other;
+    return dev;
+  endfunction
+
+  task write_burst(string what, axi_ax_t ax, strb_t strb[$]);
+    data_t previous[line_t];
+    data_t expected[line_t];
+    bit expected_err[$];
+    line_t lines[$];
+    line_t used[$];
+    int handle;
+    bit any = 0;
+    beat_lines(ax, 1'b0, lines);
+    foreach (lines[n]) begin
+      data_t value;
+      if (previous.exists(lines[n])) continue;
+      value_of(lines[n], reader_of(lines[n]), value);
+      previous[lines[n]] = value;
+    end
+    start_burst_of(what, 1'b1, ax, 1'b0, strb, handle, expected_err);
+    check_burst(what, 1'b1, handle, expected_err);
+    foreach (expected_err[n]) any |= expected_err[n];
+    if (!any) fail($sformatf("%s: no beat meets an error", what));
+    foreach (previous[line]) expected[line] = previous[line];
+    foreach (burst_lines[n]) begin
+      if (expected_err[n]) failed_beats_read++;
+      else begin
+        okay_beats_read++;
+        expected[burst_lines[n]] = chc_merge(expected[burst_lines[n]], last_data[n], strb[n]);
+      end
+    end
+    foreach (faults[line]) if (expected.exists(line)) used.push_back(line);
+    foreach (used[i]) fault_used({used[i], 6'b0});
+    foreach (expected[line])
+      cluster_read_expect(reader_of(line), {line, 6'b0}, expected[line], {what, ", read back"});
+  endtask
+
+  task body();
+    strb_t strb[$];
+    addr_t fault_addr;
+    logic [ApbDataWidth-1:0] status;
+    int rises;
+    int handle;
+    bit expected[$];
+    own_flip_result_t result;
+
+    setup_regions(region_t'(300 + 5 * $urandom_range(60)));
+
+    // the other instance owns the foreign and the claimed region, so it reads their lines
+    flip(other, foreign, owner_of_instance(inst_id_t'(other)), 1'b0, result);
+    reg_write(dev, RegIrqEnable, IrqError | IrqFlipDone);
+    reg_write(dev, RegIrqStatus, '1);
+    home.wait_cycles(3);
+    rises = irq_rises[dev].size();
+
+    // failures that record nothing: foreign and GO_ERR beats, illegal bursts and PSLVERR
+    strb = '{'1, random_strb(), '1, random_strb()};
+    write_burst("write from a home region into a foreign one", ax_of(
+                1, last_lines(home_region, 2), 3, 6, 1), strb);
+    strb = '{random_strb(), '1, '1, '1};
+    write_burst("write from a claimed region into a local one", ax_of(
+                2, last_lines(refused, 1), 2, 6, 1), strb);
+    strb = '{'1, '1};
+    start_burst_of("illegal write", 1'b1, ax_of(3, region_base(home_region) + 4096, 1, 6, 3), 1'b1,
+                   strb, handle, expected);
+    check_burst("illegal write", 1'b1, handle, expected);
+    expect_refused(dev, 1'b0, 12'h0FC, '0, 4'h0, "unmapped read");
+    expect_refused(dev, 1'b1, RegFlipCtrl, FlipStart | 32'h0002_0000 | 32'(home_region), 4'hf,
+                   "start with owner 2");
+    expect_reg(dev, RegErrStatus, '0, "failures that record nothing");
+    expect_reg(dev, RegIrqStatus, '0, "failures that record nothing");
+    if (irq_rises[dev].size() != rises) fail("irq_o rose for a failure that records nothing");
+
+    // hbm read errors on one line of a burst
+    fault_addr = region_base(local_region) + 8192 + 64;
+    arm_fault(fault_addr);
+    strb = '{random_strb(), '1, random_strb() | 1};
+    write_burst("write across a failing local line", ax_of(4, fault_addr - 64, 2, 6, 1), strb);
+    reg_read(dev, RegErrStatus, status);
+    if (status != ErrHbmRead) fail($sformatf("ERR_STATUS %h after one hbm read error", status));
+
+    // three beats of a fixed burst join one failing miss, then a read sees the line as before
+    fault_addr = region_base(local_region) + 12288;
+    arm_fault(fault_addr);
+    strb = '{random_strb() | 1, '1, random_strb() | 1};
+    write_burst("fixed write of a failing line", ax_of(5, fault_addr, 2, 6, 0), strb);
+
+    // a wrap that crosses from OKAY beats into a failing line within one burst
+    fault_addr = region_base(local_region) + 16384 + 64;
+    arm_fault(fault_addr);
+    strb = '{'1, '1, '1, '1, random_strb(), random_strb(), random_strb(), random_strb()};
+    write_burst("wrap of eight 16-byte beats over a failing line", ax_of(
+                6, fault_addr + 16, 7, 4, 2), strb);
+
+    $display("%s: %0d OKAY beats and %0d SLVERR beats read back", name, okay_beats_read,
+             failed_beats_read);
+    if (okay_beats_read < 8 || failed_beats_read < 8)
+      fail($sformatf("only %0d OKAY and %0d SLVERR beats read back", okay_beats_read,
+                     failed_beats_read));
+    reg_write(dev, RegIrqEnable, '0);
+    flip(other, foreign, OwnerHome, 1'b0, result);
+    restore_regions();
+    wait_quiet();
+    home.print_stats();
+  endtask
+
+endclass
+
 function automatic chc_home_test chc_err_test_create(string name, chc_home home);
   case (name)
     "err_first_cause": begin
@@ -1803,6 +1932,10 @@ function automatic chc_home_test chc_err_test_create(string name, chc_home home)
     end
     "err_exclusive": begin
       chc_test_err_exclusive t = new(home);
+      return t;
+    end
+    "err_write_beats": begin
+      chc_test_err_write_beats t = new(home);
       return t;
     end
     default: return null;
