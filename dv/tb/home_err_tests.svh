@@ -1912,6 +1912,135 @@ class chc_test_err_write_beats extends chc_err_burst_test;
 
 endclass
 
+// FLIP_COUNT counts a line whose hbm write fails in the walk, and not a line of the region that
+// another miss evicts as its victim during the flip
+class chc_test_err_flip_count extends chc_err_test;
+
+  localparam int Victims = 2;
+
+  function new(chc_home home);
+    super.new(home, "err_flip_count");
+  endfunction
+
+  // lines of one bank and set, 64 KiB apart
+  function addr_t set_alias(addr_t first, int index);
+    return first + addr_t'(index) * Banks * `CHC_SETS * 64;
+  endfunction
+
+  task body();
+    int dev = $urandom_range(Devices - 1);
+    owner_t code = owner_of_instance(inst_id_t'(dev));
+    region_t region = region_t'(700 + $urandom_range(200));
+    int set_index = $urandom_range(Banks * `CHC_SETS - 1);
+    int dirty = 4 + $urandom_range(4);
+    int clean = 3 + $urandom_range(4);
+    addr_t full_set[$];
+    line_t set_lines[line_t];
+    addr_t failing;
+    line_t lost[$];
+    own_flip_result_t result;
+    logic [ApbDataWidth-1:0] status;
+    int evicted = 0;
+    int waited = 0;
+    bit read_done = 0;
+    int misses_done = 0;
+    int expected_written;
+
+    $display("%s: instance %0d, region %0d, set %0d, %0d dirty and %0d clean lines elsewhere",
+             name, dev, region, set_index, dirty, clean);
+    start_edges();
+    flip(dev, region, code, 1'b0, result);
+    clear_all(dev);
+
+    // one set filled with dirty lines of the region, and dirty and clean lines in other sets
+    for (int w = 0; w < Ways; w++) begin
+      full_set.push_back(set_alias(region_addr(region, set_index), w));
+      set_lines[line_of(full_set[w])] = 1;
+    end
+    foreach (full_set[w]) cluster_write(dev, full_set[w], random_data(), '1);
+    for (int i = 0; i < dirty; i++) begin
+      addr_t addr = region_addr(region, (set_index + 1 + i) % (Banks * `CHC_SETS));
+      cluster_write(dev, addr, random_data(), random_strb() | 1);
+      if (i == 1) failing = addr;
+    end
+    for (int i = 0; i < clean; i++) begin
+      data_t data;
+      cluster_read(dev, region_addr(region, (set_index + 1 + dirty + i) % (Banks * `CHC_SETS)),
+                   data);
+    end
+    home.hbm.fail_next_write(line_of(failing), RespSlvErr);
+
+    // a slow read of a home line holds the flip in its drain step
+    slow_home(250);
+    fork
+      begin
+        data_t data;
+        cluster_read(dev, host_line(70000), data);
+        read_done = 1;
+      end
+    join_none
+    home.wait_cycles(20);
+    start_flip(dev, region, OwnerHome);
+
+    // misses of home lines on the full set evict lines of the region meanwhile
+    for (int v = 0; v < Victims; v++) begin
+      automatic addr_t addr = set_alias(host_line(set_index), 40 + v);
+      fork
+        begin
+          cluster_write(dev, addr, random_data(), '1);
+          misses_done++;
+        end
+      join_none
+    end
+    while (evicted < Victims && waited++ < 400) begin
+      @(posedge home.vif[0].clk_i);
+      if (home.hbm_vif.aw_valid[dev] === 1'b1 && home.hbm_vif.aw_ready[dev] === 1'b1 &&
+          set_lines.exists(line_of(home.hbm_vif.aw[dev].addr))) begin
+        evicted++;
+      end
+    end
+    reg_read(dev, RegFlipStatus, status);
+    $display("%s: %0d lines of the full set evicted by misses, flip status %h", name, evicted,
+             status);
+    if (evicted != Victims) fail($sformatf("%0d of %0d victims written back", evicted, Victims));
+    if (!status[0] || status[6:4] != 3'd2)
+      fail($sformatf("the victims left after the drain step (status %h)", status));
+
+    restore_home();
+    wait_flip(dev, status);
+    if (status[2:1] != 2'b01) fail($sformatf("flip ended with status %h", status));
+    else home.instance_owner_changed(dev, region, OwnerHome);
+    reg_read(dev, RegFlipCount, result.count);
+    if (home.hbm.write_faults.exists(line_of(failing)))
+      fail("the walk never wrote the failing line");
+    lost.push_back(line_of(failing));
+    home.lines_lost(dev, lost);
+    expected_written = Ways - Victims + dirty;
+    $display("%s: FLIP_COUNT %h, expected %0d written back and %0d invalidated", name,
+             result.count, expected_written, clean);
+    if (result.count[15:0] != 16'(expected_written) || result.count[31:16] != 16'(clean))
+      fail($sformatf("FLIP_COUNT %0d written back and %0d invalidated, expected %0d and %0d",
+                     result.count[15:0], result.count[31:16], expected_written, clean));
+    check_errors(dev, ErrHbmWrite, CauseHbmWrite, {line_of(failing), 6'b0}, "walk with a failing write");
+
+    // the lines now belong to the home and read as written, or as memory held them when lost
+    foreach (full_set[w]) begin
+      data_t data;
+      cluster_read(dev, full_set[w], data);
+    end
+    begin
+      data_t data;
+      cluster_read(dev, failing, data);
+    end
+    while ((!read_done || misses_done < Victims) && waited++ < 5000) home.wait_cycles(1);
+    if (!read_done || misses_done < Victims) fail("the slow read or the misses never completed");
+    clear_all(dev);
+    wait_quiet();
+    home.print_stats();
+  endtask
+
+endclass
+
 function automatic chc_home_test chc_err_test_create(string name, chc_home home);
   case (name)
     "err_first_cause": begin
@@ -1936,6 +2065,10 @@ function automatic chc_home_test chc_err_test_create(string name, chc_home home)
     end
     "err_write_beats": begin
       chc_test_err_write_beats t = new(home);
+      return t;
+    end
+    "err_flip_count": begin
+      chc_test_err_flip_count t = new(home);
       return t;
     end
     default: return null;
