@@ -34,15 +34,18 @@ typedef enum int {
   PortFdat,
   PortSnpReserved,
   PortHbmReadErr,
-  PortHbmWriteErr
+  PortHbmWriteErr,
+  PortHbmRead
 } err_port_e;
 
 typedef struct {
   longint cycle;
+  realtime when;
   err_port_e kind;
   int op;
   int tag;
   bit err;
+  line_t line;
 } err_port_event_t;
 
 virtual class chc_err_test extends chc_own_test;
@@ -98,6 +101,7 @@ virtual class chc_err_test extends chc_own_test;
     virtual chc_link_if vif = home.vif[dev];
     err_port_event_t ev;
     ev = '{default: 0};
+    ev.when = $realtime;
     if (vif.rsp_valid === 1'b1) begin
       ev.kind = PortRsp;
       ev.op = int'(vif.rsp_msg.op);
@@ -128,16 +132,20 @@ virtual class chc_err_test extends chc_own_test;
     end
 
     // requests open a tracker or an entry, which stays busy until long after its answer
-    ev.kind = PortRsp;
-    ev.op = -1;
-    ev.err = 1'b0;
     if (vif.link_active === 1'b1 && vif.req_valid === 1'b1) begin
-      ev.tag = int'(vif.req_msg.tag);
-      if (vif.req_msg.op inside {ReqRdShared, ReqRdOwn}) tracker_busy[dev][ev.tag] = Held;
-      if (vif.req_msg.op inside {ReqCleanEvict, ReqDirtyEvict}) entry_busy[dev][ev.tag] = Held;
+      int tag = int'(vif.req_msg.tag);
+      if (vif.req_msg.op inside {ReqRdShared, ReqRdOwn}) tracker_busy[dev][tag] = Held;
+      if (vif.req_msg.op inside {ReqCleanEvict, ReqDirtyEvict}) entry_busy[dev][tag] = Held;
     end
-    if (home.hbm_vif.ar_valid[dev] === 1'b1 && home.hbm_vif.ar_ready[dev] === 1'b1)
+    if (home.hbm_vif.ar_valid[dev] === 1'b1 && home.hbm_vif.ar_ready[dev] === 1'b1) begin
       tracker_busy[dev][int'(home.hbm_vif.ar[dev].id)] = Held;
+      ev = '{default: 0};
+      ev.when = $realtime;
+      ev.kind = PortHbmRead;
+      ev.tag  = int'(home.hbm_vif.ar[dev].id);
+      ev.line = line_of(home.hbm_vif.ar[dev].addr);
+      seen.push_back(ev);
+    end
     if (home.hbm_vif.aw_valid[dev] === 1'b1 && home.hbm_vif.aw_ready[dev] === 1'b1)
       entry_busy[dev][int'(home.hbm_vif.aw[dev].id)] = Held;
   endfunction
@@ -2041,6 +2049,269 @@ class chc_test_err_flip_count extends chc_err_test;
 
 endclass
 
+// beats of one line that meet its failed miss while it is completed: the joined beats (five at
+// most) get SLVERR and come first among the reads and among the writes, and the beats that the
+// interface specification puts after the failure start a new miss
+class chc_test_err_failed_miss extends chc_err_burst_test;
+
+  localparam int MaxJoined = 5;
+
+  typedef struct {
+    int handle;
+    bit write;
+    bit no_strobe;
+    data_t data;
+    strb_t strb;
+  } miss_beat_t;
+
+  miss_beat_t beats[$];
+  int unsigned windows[string];
+  int unsigned next_id;
+  int round_index;
+
+  function new(chc_home home);
+    super.new(home, "err_failed_miss");
+  endfunction
+
+  // a single-beat burst of the whole line; writes share one id, so they apply in AW order
+  function void send(line_t line, bit write, bit no_strobe);
+    miss_beat_t beat;
+    axi_ax_t ax;
+    data_t data[$];
+    strb_t strb[$];
+    bit slverr[$] = '{1'b0};
+    axi_id_t id = write ? (no_strobe ? axi_id_t'(60) : axi_id_t'(50)) : axi_id_t'(8 + next_id++ % 40);
+    ax = ax_of(id, {line, 6'b0}, 0, 6, 1);
+    beat.write = write;
+    beat.no_strobe = no_strobe;
+    beat.data = random_data();
+    beat.strb = no_strobe ? '0 : random_strb() | 1;
+    data.push_back(beat.data);
+    strb.push_back(beat.strb);
+    beat.handle = cluster.start_axi(dev, write, ax, 1'b0, data, strb, slverr);
+    beats.push_back(beat);
+  endfunction
+
+  function bit all_accepted();
+    foreach (beats[i]) begin
+      bit done;
+      realtime accepted;
+      axi_resp_e resp[$];
+      data_t rdata[$];
+      realtime times[$];
+      cluster.axi_result(beats[i].handle, done, accepted, resp, rdata, times);
+      if (accepted < 0) return 0;
+    end
+    return 1;
+  endfunction
+
+  // the time of the first SLVERR answer of the line, -1 before it
+  function realtime first_answer();
+    realtime first = -1;
+    foreach (beats[i]) begin
+      bit done;
+      realtime accepted;
+      axi_resp_e resp[$];
+      data_t rdata[$];
+      realtime times[$];
+      cluster.axi_result(beats[i].handle, done, accepted, resp, rdata, times);
+      if (resp.size() != 0 && resp[0] == RespSlvErr && (first < 0 || times[0] < first))
+        first = times[0];
+    end
+    return first;
+  endfunction
+
+  function realtime failed_at(longint from);
+    foreach (port_events[dev][i])
+      if (port_events[dev][i].cycle >= from && port_events[dev][i].kind == PortHbmReadErr &&
+          port_events[dev][i].err)
+        return port_events[dev][i].when;
+    return -1;
+  endfunction
+
+  function realtime request_after(line_t line, realtime from);
+    if (from < 0) return -1;
+    foreach (port_events[dev][i])
+      if (port_events[dev][i].kind == PortHbmRead && port_events[dev][i].line == line &&
+          port_events[dev][i].when > from)
+        return port_events[dev][i].when;
+    return -1;
+  endfunction
+
+  task round(int early_reads, int early_writes, bit no_strobe_write, int racing,
+             bit hold_answers = 0);
+    line_t line = line_of(region_addr(local_region, 4096 + 97 * round_index));
+    longint start = home.cycle();
+    longint release_cycle;
+    data_t expected = home.mem_peek(line);
+    int left_reads = early_reads;
+    int left_writes = early_writes;
+    int waited = 0;
+    realtime failed;
+    realtime answered;
+    realtime requested;
+    int joined = 0;
+    bit early_okay = 0;
+    bit okay_seen[2];
+    string what = $sformatf("round %0d (%0d reads, %0d writes early, %0d racing%s)", round_index,
+                            early_reads, early_writes, racing, hold_answers ? ", R and B held" : "");
+    beats.delete();
+    round_index++;
+
+    // beats that reach the cache long before the failure, in random order
+    arm_fault({line, 6'b0});
+    home.hbm.read_release[line] = Held;
+    while (left_reads + left_writes > 0) begin
+      bit write = left_reads == 0 || (left_writes > 0 && $urandom_range(1));
+      send(line, write, 1'b0);
+      if (write) left_writes--;
+      else left_reads--;
+      home.wait_cycles(1);
+    end
+    if (no_strobe_write) send(line, 1'b1, 1'b1);
+    while ((!all_accepted() || !hbm_read_pending(dev, line)) && waited++ < 2000)
+      home.wait_cycles(1);
+    home.wait_cycles(30);
+
+    // beats accepted around the cycle in which the failing R beat is taken; R and B can be held
+    // so that a new request for the line goes out before any answer of the failed miss
+    if (hold_answers) cluster.set_ready(dev, 0, 0);
+    release_cycle = home.cycle() + 12;
+    home.hbm.read_release[line] = release_cycle;
+    wait_until(release_cycle - 6);
+    for (int i = 0; i < racing; i++) begin
+      send(line, $urandom_range(1), 1'b0);
+      home.wait_cycles(1);
+    end
+
+    // beats after an answer of the failed miss, and after a new request for the line
+    fork
+      begin
+        waited = 0;
+        while (first_answer() < 0 && waited++ < 2000) home.wait_cycles(1);
+        send(line, 1'b0, 1'b0);
+        home.wait_cycles(1);
+        send(line, 1'b1, 1'b0);
+      end
+      begin
+        int polls = 0;
+        while (request_after(line, failed_at(start)) < 0 && polls++ < 2000) home.wait_cycles(1);
+        send(line, 1'b0, 1'b0);
+        home.wait_cycles(1);
+        send(line, 1'b1, 1'b0);
+        polls = 0;
+        while (!all_accepted() && polls++ < 2000) home.wait_cycles(1);
+        cluster.set_ready(dev, 100, 100);
+      end
+    join
+    foreach (beats[i]) begin
+      bit done = 0;
+      int polls = 0;
+      while (!done && polls++ < 3000) begin
+        realtime accepted;
+        axi_resp_e resp[$];
+        data_t rdata[$];
+        realtime times[$];
+        cluster.axi_result(beats[i].handle, done, accepted, resp, rdata, times);
+        if (!done) home.wait_cycles(1);
+      end
+      if (!done) fail($sformatf("%s: beat %0d never completed", what, i));
+    end
+    home.hbm.read_release.delete(line);
+    fault_used({line, 6'b0});
+
+    failed = failed_at(start);
+    answered = first_answer();
+    requested = request_after(line, failed);
+    if (failed < 0) begin
+      fail($sformatf("%s: the failing R beat was never taken", what));
+      return;
+    end
+
+    // each beat in its window, and the order among the reads and among the writes
+    foreach (beats[i]) begin
+      bit done;
+      realtime accepted;
+      axi_resp_e resp[$];
+      data_t rdata[$];
+      realtime times[$];
+      string window;
+      bit slverr;
+      cluster.axi_result(beats[i].handle, done, accepted, resp, rdata, times);
+      if (resp.size() == 0) continue;
+      slverr = resp[0] == RespSlvErr;
+      if (resp[0] inside {RespExOkay, RespDecErr})
+        fail($sformatf("%s: beat %0d answered %s", what, i, resp[0].name()));
+      if (times[0] < failed) window = "answered before the failure";
+      else if (beats[i].no_strobe) window = "without strobes";
+      else if (answered >= 0 && accepted > answered) window = "after an answer of the failed miss";
+      else if (requested >= 0 && accepted > requested) window = "after a new request";
+      else if (accepted >= failed) window = "either, after the failure";
+      else window = "either, before the failure";
+      if (windows.exists(window)) windows[window]++;
+      else windows[window] = 1;
+      if (slverr && window inside {"answered before the failure", "without strobes",
+                                   "after an answer of the failed miss", "after a new request"})
+        fail($sformatf("%s: beat %0d (%s) joined the failed miss, window '%s'", what, i,
+                       beats[i].write ? "write" : "read", window));
+      if (beats[i].no_strobe) continue;
+      if (slverr) begin
+        joined++;
+        if (okay_seen[beats[i].write])
+          fail($sformatf("%s: %s beat %0d joined the failed miss after one that did not", what,
+                         beats[i].write ? "write" : "read", i));
+      end else begin
+        okay_seen[beats[i].write] = 1;
+        if (accepted < failed) early_okay = 1;
+        if (beats[i].write) expected = chc_merge(expected, beats[i].data, beats[i].strb);
+      end
+    end
+    $display("%s: %s, %0d beats joined of %0d", name, what, joined, beats.size());
+    if (joined < 1 || joined > MaxJoined)
+      fail($sformatf("%s: %0d beats answered SLVERR by one failed miss", what, joined));
+    if (joined == MaxJoined && early_okay) windows["full list and one more"]++;
+
+    // the joined writes left nothing behind, the others applied in AW order
+    cluster_read_expect(dev, {line, 6'b0}, expected, {what, ", read back"});
+  endtask
+
+  task body();
+    string needed[$] = '{
+        "answered before the failure",
+        "after an answer of the failed miss",
+        "after a new request",
+        "either, after the failure",
+        "either, before the failure",
+        "full list and one more"
+    };
+    setup_regions(region_t'(150 + 5 * $urandom_range(60)));
+    windows["full list and one more"] = 0;
+
+    round(6, 0, 1'b1, 6);
+    round(3, 3, 1'b1, 6);
+    round(1, 0, 1'b1, 8);
+    round(0, 1, 1'b0, 8);
+    round(2, 1, 1'b1, 8);
+    round(4, 1, 1'b0, 6);
+    round(5, 2, 1'b0, 4);
+    round(1, 1, 1'b0, 10);
+    round(6, 0, 1'b0, 2, 1'b1);
+    round(1, 1, 1'b1, 6, 1'b1);
+    for (int i = 0; i < 4; i++)
+      round($urandom_range(4), $urandom_range(3), 1'($urandom_range(1)), 4 + $urandom_range(6),
+            1'($urandom_range(1)));
+
+    foreach (windows[w]) $display("%s: %0d beats in window '%s'", name, windows[w], w);
+    foreach (needed[i])
+      if (!windows.exists(needed[i]) || windows[needed[i]] == 0)
+        fail($sformatf("window '%s' never reached", needed[i]));
+    restore_regions();
+    wait_quiet();
+    home.print_stats();
+  endtask
+
+endclass
+
 function automatic chc_home_test chc_err_test_create(string name, chc_home home);
   case (name)
     "err_first_cause": begin
@@ -2069,6 +2340,10 @@ function automatic chc_home_test chc_err_test_create(string name, chc_home home)
     end
     "err_flip_count": begin
       chc_test_err_flip_count t = new(home);
+      return t;
+    end
+    "err_failed_miss": begin
+      chc_test_err_failed_miss t = new(home);
       return t;
     end
     default: return null;
