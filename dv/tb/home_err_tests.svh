@@ -35,7 +35,8 @@ typedef enum int {
   PortSnpReserved,
   PortHbmReadErr,
   PortHbmWriteErr,
-  PortHbmRead
+  PortHbmRead,
+  PortLineRequest
 } err_port_e;
 
 typedef struct {
@@ -134,7 +135,15 @@ virtual class chc_err_test extends chc_own_test;
     // requests open a tracker or an entry, which stays busy until long after its answer
     if (vif.link_active === 1'b1 && vif.req_valid === 1'b1) begin
       int tag = int'(vif.req_msg.tag);
-      if (vif.req_msg.op inside {ReqRdShared, ReqRdOwn}) tracker_busy[dev][tag] = Held;
+      if (vif.req_msg.op inside {ReqRdShared, ReqRdOwn}) begin
+        tracker_busy[dev][tag] = Held;
+        ev = '{default: 0};
+        ev.when = $realtime;
+        ev.kind = PortLineRequest;
+        ev.tag  = tag;
+        ev.line = vif.req_msg.addr;
+        seen.push_back(ev);
+      end
       if (vif.req_msg.op inside {ReqCleanEvict, ReqDirtyEvict}) entry_busy[dev][tag] = Held;
     end
     if (home.hbm_vif.ar_valid[dev] === 1'b1 && home.hbm_vif.ar_ready[dev] === 1'b1) begin
@@ -2121,26 +2130,36 @@ class chc_test_err_failed_miss extends chc_err_burst_test;
     return first;
   endfunction
 
-  function realtime failed_at(longint from);
-    foreach (port_events[dev][i])
-      if (port_events[dev][i].cycle >= from && port_events[dev][i].kind == PortHbmReadErr &&
-          port_events[dev][i].err)
-        return port_events[dev][i].when;
+  // the failing R beat taken, or the GO_ERR at rsp_valid_i
+  function realtime failed_at(longint from, bit go_err);
+    foreach (port_events[dev][i]) begin
+      err_port_event_t ev = port_events[dev][i];
+      if (ev.cycle < from) continue;
+      if (go_err && ev.kind == PortRsp && ev.op == int'(RspGoErr)) return ev.when;
+      if (!go_err && ev.kind == PortHbmReadErr && ev.err) return ev.when;
+    end
     return -1;
   endfunction
 
   function realtime request_after(line_t line, realtime from);
     if (from < 0) return -1;
     foreach (port_events[dev][i])
-      if (port_events[dev][i].kind == PortHbmRead && port_events[dev][i].line == line &&
-          port_events[dev][i].when > from)
+      if (port_events[dev][i].kind inside {PortHbmRead, PortLineRequest} &&
+          port_events[dev][i].line == line && port_events[dev][i].when > from)
         return port_events[dev][i].when;
     return -1;
   endfunction
 
+  function int go_err_index();
+    foreach (home.link[dev].rsp_q[i]) if (home.link[dev].rsp_q[i].msg.op == RspGoErr) return i;
+    return -1;
+  endfunction
+
+  // source 0 and 1 fail the hbm read with SLVERR or DECERR, source 2 makes the home answer GO_ERR
   task round(int early_reads, int early_writes, bit no_strobe_write, int racing,
-             bit hold_answers = 0);
-    line_t line = line_of(region_addr(local_region, 4096 + 97 * round_index));
+             bit hold_answers = 0, int source = 0);
+    bit go_err = source == 2;
+    line_t line = line_of(region_addr(go_err ? home_region : local_region, 4096 + 97 * round_index));
     longint start = home.cycle();
     longint release_cycle;
     data_t expected = home.mem_peek(line);
@@ -2153,14 +2172,23 @@ class chc_test_err_failed_miss extends chc_err_burst_test;
     int joined = 0;
     bit early_okay = 0;
     bit okay_seen[2];
-    string what = $sformatf("round %0d (%0d reads, %0d writes early, %0d racing%s)", round_index,
+    int index = -1;
+    string what = $sformatf("round %0d (%s, %0d reads, %0d writes early, %0d racing%s)",
+                            round_index, go_err ? "GO_ERR" : source == 1 ? "DECERR" : "SLVERR",
                             early_reads, early_writes, racing, hold_answers ? ", R and B held" : "");
     beats.delete();
     round_index++;
 
-    // beats that reach the cache long before the failure, in random order
-    arm_fault({line, 6'b0});
-    home.hbm.read_release[line] = Held;
+    // beats that reach the cache long before the failure, in random order. The scoreboard
+    // takes SLVERR on a line only through the hbm error hook, so a GO_ERR line is announced there.
+    if (go_err) begin
+      home.refuse_line[line] = 1;
+      foreach (home.observers[i]) home.observers[i].hbm_error(dev, 1'b0, line);
+    end else begin
+      faults[line] = 1;
+      home.hbm.fail_next_read(line, source == 1 ? RespDecErr : RespSlvErr);
+      home.hbm.read_release[line] = Held;
+    end
     while (left_reads + left_writes > 0) begin
       bit write = left_reads == 0 || (left_writes > 0 && $urandom_range(1));
       send(line, write, 1'b0);
@@ -2169,15 +2197,28 @@ class chc_test_err_failed_miss extends chc_err_burst_test;
       home.wait_cycles(1);
     end
     if (no_strobe_write) send(line, 1'b1, 1'b1);
-    while ((!all_accepted() || !hbm_read_pending(dev, line)) && waited++ < 2000)
+    while (!all_accepted() || (go_err ? index < 0 : !hbm_read_pending(dev, line))) begin
+      if (waited++ > 2000) break;
       home.wait_cycles(1);
+      if (go_err) begin
+        index = go_err_index();
+        if (index >= 0) home.link[dev].rsp_q[index].due = Held;
+      end
+    end
+    if (go_err && index < 0) fail($sformatf("%s: the home never answered GO_ERR", what));
     home.wait_cycles(30);
 
     // beats accepted around the cycle in which the failing R beat is taken; R and B can be held
     // so that a new request for the line goes out before any answer of the failed miss
     if (hold_answers) cluster.set_ready(dev, 0, 0);
     release_cycle = home.cycle() + 12;
-    home.hbm.read_release[line] = release_cycle;
+    if (go_err) begin
+      index = go_err_index();
+      if (index >= 0) move_rsp(dev, index, release_cycle);
+      home.refuse_line.delete(line);
+    end else begin
+      home.hbm.read_release[line] = release_cycle;
+    end
     wait_until(release_cycle - 6);
     for (int i = 0; i < racing; i++) begin
       send(line, $urandom_range(1), 1'b0);
@@ -2195,7 +2236,8 @@ class chc_test_err_failed_miss extends chc_err_burst_test;
       end
       begin
         int polls = 0;
-        while (request_after(line, failed_at(start)) < 0 && polls++ < 2000) home.wait_cycles(1);
+        while (request_after(line, failed_at(start, go_err)) < 0 && polls++ < 2000)
+          home.wait_cycles(1);
         send(line, 1'b0, 1'b0);
         home.wait_cycles(1);
         send(line, 1'b1, 1'b0);
@@ -2217,10 +2259,12 @@ class chc_test_err_failed_miss extends chc_err_burst_test;
       end
       if (!done) fail($sformatf("%s: beat %0d never completed", what, i));
     end
-    home.hbm.read_release.delete(line);
-    fault_used({line, 6'b0});
+    if (!go_err) begin
+      home.hbm.read_release.delete(line);
+      fault_used({line, 6'b0});
+    end
 
-    failed = failed_at(start);
+    failed = failed_at(start, go_err);
     answered = first_answer();
     requested = request_after(line, failed);
     if (failed < 0) begin
@@ -2297,9 +2341,12 @@ class chc_test_err_failed_miss extends chc_err_burst_test;
     round(1, 1, 1'b0, 10);
     round(6, 0, 1'b0, 2, 1'b1);
     round(1, 1, 1'b1, 6, 1'b1);
-    for (int i = 0; i < 4; i++)
+    round(6, 0, 1'b1, 4, 1'b0, 2);
+    round(2, 2, 1'b1, 8, 1'b1, 2);
+    round(3, 3, 1'b0, 6, 1'b0, 1);
+    for (int i = 0; i < 6; i++)
       round($urandom_range(4), $urandom_range(3), 1'($urandom_range(1)), 4 + $urandom_range(6),
-            1'($urandom_range(1)));
+            1'($urandom_range(1)), $urandom_range(2));
 
     foreach (windows[w]) $display("%s: %0d beats in window '%s'", name, windows[w], w);
     foreach (needed[i])
