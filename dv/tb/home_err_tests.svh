@@ -105,9 +105,9 @@ virtual class chc_err_test extends chc_own_test;
     ev.when = $realtime;
     if (vif.rsp_valid === 1'b1) begin
       ev.kind = PortRsp;
-      ev.op = int'(vif.rsp_msg.op);
-      ev.tag = int'(vif.rsp_msg.tag);
-      ev.err = vif.rsp_msg.err;
+      ev.op   = int'(vif.rsp_msg.op);
+      ev.tag  = int'(vif.rsp_msg.tag);
+      ev.err  = vif.rsp_msg.err;
       seen.push_back(ev);
     end
     if (vif.fdat_valid === 1'b1) begin
@@ -121,14 +121,14 @@ virtual class chc_err_test extends chc_own_test;
     end
     if (home.hbm_vif.r_valid[dev] === 1'b1 && home.hbm_vif.r_ready[dev] === 1'b1) begin
       ev.kind = PortHbmReadErr;
-      ev.tag = int'(home.hbm_vif.r[dev].id);
-      ev.err = home.hbm_vif.r[dev].resp inside {RespSlvErr, RespDecErr};
+      ev.tag  = int'(home.hbm_vif.r[dev].id);
+      ev.err  = home.hbm_vif.r[dev].resp inside {RespSlvErr, RespDecErr};
       seen.push_back(ev);
     end
     if (home.hbm_vif.b_valid[dev] === 1'b1 && home.hbm_vif.b_ready[dev] === 1'b1) begin
       ev.kind = PortHbmWriteErr;
-      ev.tag = int'(home.hbm_vif.b[dev].id);
-      ev.err = home.hbm_vif.b[dev].resp inside {RespSlvErr, RespDecErr};
+      ev.tag  = int'(home.hbm_vif.b[dev].id);
+      ev.err  = home.hbm_vif.b[dev].resp inside {RespSlvErr, RespDecErr};
       seen.push_back(ev);
     end
 
@@ -140,7 +140,7 @@ virtual class chc_err_test extends chc_own_test;
         ev = '{default: 0};
         ev.when = $realtime;
         ev.kind = PortLineRequest;
-        ev.tag  = tag;
+        ev.tag = tag;
         ev.line = vif.req_msg.addr;
         seen.push_back(ev);
       end
@@ -151,7 +151,7 @@ virtual class chc_err_test extends chc_own_test;
       ev = '{default: 0};
       ev.when = $realtime;
       ev.kind = PortHbmRead;
-      ev.tag  = int'(home.hbm_vif.ar[dev].id);
+      ev.tag = int'(home.hbm_vif.ar[dev].id);
       ev.line = line_of(home.hbm_vif.ar[dev].addr);
       seen.push_back(ev);
     end
@@ -184,7 +184,7 @@ virtual class chc_err_test extends chc_own_test;
       fail($sformatf("instance %0d has no idle %s", dev, entry ? "table entry" : "tracker"));
       return 0;
     end
-    return free[$urandom_range(free.size() - 1)];
+    return free[$urandom_range(free.size()-1)];
   endfunction
 
   // the first event of a kind at or after a cycle, -1 when there is none
@@ -204,9 +204,9 @@ virtual class chc_err_test extends chc_own_test;
   function void place_rsp(int dev, rsp_msg_t msg, longint due, bit stray);
     home_out_rsp_t entry;
     int at = home.link[dev].rsp_q.size();
-    entry.msg = msg;
-    entry.due = due;
-    entry.seq = ++home.link[dev].rsp_seq_queued;
+    entry.msg   = msg;
+    entry.due   = due;
+    entry.seq   = ++home.link[dev].rsp_seq_queued;
     entry.stray = stray;
     foreach (home.link[dev].rsp_q[i]) begin
       if (home.link[dev].rsp_q[i].due > due) begin
@@ -483,7 +483,7 @@ class chc_test_err_first_cause extends chc_err_test;
   function void schedule(int k, longint cycle);
     events[k].planned = cycle;
     case (events[k].kind)
-      SourceHbmRead: home.hbm.read_release[events[k].line] = cycle;
+      SourceHbmRead:  home.hbm.read_release[events[k].line] = cycle;
       SourceHbmWrite: home.hbm.write_release[events[k].line] = cycle;
       SourceRegionAck: begin
         int index = region_ack_index();
@@ -617,8 +617,13 @@ class chc_test_err_first_cause extends chc_err_test;
     foreach (events[k]) begin
       longint seen = seen_at(events[k], start);
       if (seen != events[k].planned)
-        fail($sformatf("%s: %s at the ports in cycle %0d, planned for %0d", what,
-                       events[k].kind.name(), seen, events[k].planned));
+        fail($sformatf(
+             "%s: %s at the ports in cycle %0d, planned for %0d",
+             what,
+             events[k].kind.name(),
+             seen,
+             events[k].planned
+             ));
       if (k == 0) port_seen = seen;
     end
 
@@ -662,8 +667,8 @@ class chc_test_err_first_cause extends chc_err_test;
       $display("%s: %s recorded in t+%0d, the table gives t+%0d", name, kind.name(), measured,
                expected);
       if (measured != expected)
-        fail($sformatf("%s recorded in t+%0d, the table gives t+%0d", kind.name(), measured,
-                       expected));
+        fail($sformatf(
+             "%s recorded in t+%0d, the table gives t+%0d", kind.name(), measured, expected));
       else latency_checks++;
     end
   endtask
@@ -1523,7 +1528,9 @@ class chc_test_err_addr extends chc_err_burst_test;
     do begin
       home.wait_cycles(4);
       reg_read(dev, RegIrqStatus, status);
-    end while (!status[1] && waited++ < 500);
+    end while (!status[1] &&
+    waited++
+    < 500);
     if (!status[1]) fail($sformatf("%s: no error recorded", what));
   endtask
 
@@ -1545,8 +1552,8 @@ class chc_test_err_addr extends chc_err_burst_test;
   task protocol_error(int kind);
     rsp_msg_t msg;
     msg.grant = GrantS;
-    msg.err = 1'b0;
-    msg.tag = 6'($urandom);
+    msg.err   = 1'b0;
+    msg.tag   = 6'($urandom);
     case (kind)
       0: begin
         msg.op = rsp_op_e'(3'(4 + $urandom_range(3)));
@@ -1554,23 +1561,23 @@ class chc_test_err_addr extends chc_err_burst_test;
       end
       1: begin
         snp_msg_t snp;
-        snp.op = snp_op_e'(2'd3);
+        snp.op   = snp_op_e'(2'd3);
         snp.addr = line_of(region_base(home_region) + 64);
-        snp.tag = home.link[dev].alloc_tag();
+        snp.tag  = home.link[dev].alloc_tag();
         home.link[dev].queue_snp(snp, home.cycle());
       end
       2: begin
-        msg.op = RspRegionAck;
+        msg.op  = RspRegionAck;
         msg.err = 1'($urandom);
         place_rsp(dev, msg, home.cycle() + 2, 1'b0);
       end
       3: begin
-        msg.op = RspGo;
+        msg.op  = RspGo;
         msg.tag = 6'(free_tag(dev, 1'b0));
         place_rsp(dev, msg, home.cycle() + 2, 1'b1);
       end
       4: begin
-        msg.op = RspWbAck;
+        msg.op  = RspWbAck;
         msg.tag = 6'(free_tag(dev, 1'b1));
         place_rsp(dev, msg, home.cycle() + 2, 1'b1);
       end
@@ -1602,8 +1609,8 @@ class chc_test_err_addr extends chc_err_burst_test;
     expect_first(ErrHbmRead, CauseHbmRead, failing, "byte read at offset 43");
     clear_all(dev);
     failing = region_addr(local_region, 201);
-    hbm_read_error("incr burst into the failing line", 1'b0, ax_of(
-                   2, failing - 64 + 48, 7, 4, 1), failing);
+    hbm_read_error("incr burst into the failing line", 1'b0, ax_of(2, failing - 64 + 48, 7, 4, 1),
+                   failing);
     expect_first(ErrHbmRead, CauseHbmRead, failing, "incr burst into the failing line");
     clear_all(dev);
     failing = region_addr(local_region, 302);
@@ -1618,7 +1625,8 @@ class chc_test_err_addr extends chc_err_burst_test;
       clear_all(dev);
       protocol_error(kind);
       reg_read(dev, RegErrStatus, status);
-      if (status[3:0] != 4'b0001) fail($sformatf("protocol error %0d: ERR_STATUS %h", kind, status));
+      if (status[3:0] != 4'b0001)
+        fail($sformatf("protocol error %0d: ERR_STATUS %h", kind, status));
       expect_reg(dev, RegErrFirst, CauseProtocol, $sformatf("protocol error %0d", kind));
       expect_reg(dev, RegErrAddrLo, '0, $sformatf("protocol error %0d", kind));
       expect_reg(dev, RegErrAddrHi, '0, $sformatf("protocol error %0d", kind));
@@ -1745,8 +1753,8 @@ class chc_test_err_exclusive extends chc_err_burst_test;
     read_check("narrow exclusive read", ax_of(3, region_base(home_region) + 4096 + 8, 0, 2, 1, 1),
                1'b0);
     strb = '{64'h0000_0000_0000_0f00};
-    write_and_check("narrow exclusive write", ax_of(3, region_base(home_region) + 4096 + 8, 0, 2, 1,
-                                                     1), 1'b0, strb);
+    write_and_check("narrow exclusive write", ax_of(
+                    3, region_base(home_region) + 4096 + 8, 0, 2, 1, 1), 1'b0, strb);
 
     // illegal, foreign and GO_ERR beats, alone and beside OKAY beats
     read_check("exclusive burst of type 3", ax_of(4, region_base(home_region) + 8192, 1, 6, 3, 1),
@@ -1754,9 +1762,10 @@ class chc_test_err_exclusive extends chc_err_burst_test;
     strb = '{'1, '1};
     write_and_check("exclusive write burst of type 3", ax_of(
                     4, region_base(home_region) + 8192, 1, 6, 3, 1), 1'b1, strb);
-    read_check("exclusive wrap of three beats", ax_of(5, region_base(local_region) + 8192, 2, 6, 2, 1
-               ), 1'b1);
-    read_check("exclusive read of a foreign line", ax_of(6, region_base(foreign), 0, 6, 1, 1), 1'b0);
+    read_check("exclusive wrap of three beats", ax_of(
+               5, region_base(local_region) + 8192, 2, 6, 2, 1), 1'b1);
+    read_check("exclusive read of a foreign line", ax_of(6, region_base(foreign), 0, 6, 1, 1),
+               1'b0);
     strb = '{'1};
     write_and_check("exclusive write of a foreign line", ax_of(6, region_base(foreign), 0, 6, 1, 1),
                     1'b0, strb);
@@ -1877,7 +1886,7 @@ class chc_test_err_write_beats extends chc_err_burst_test;
     rises = irq_rises[dev].size();
 
     // failures that record nothing: foreign and GO_ERR beats, illegal bursts and PSLVERR
-    strb = '{'1, random_strb(), '1, random_strb()};
+    strb  = '{'1, random_strb(), '1, random_strb()};
     write_burst("write from a home region into a foreign one", ax_of(
                 1, last_lines(home_region, 2), 3, 6, 1), strb);
     strb = '{random_strb(), '1, '1, '1};
@@ -1912,14 +1921,14 @@ class chc_test_err_write_beats extends chc_err_burst_test;
     fault_addr = region_base(local_region) + 16384 + 64;
     arm_fault(fault_addr);
     strb = '{'1, '1, '1, '1, random_strb(), random_strb(), random_strb(), random_strb()};
-    write_burst("wrap of eight 16-byte beats over a failing line", ax_of(
-                6, fault_addr + 16, 7, 4, 2), strb);
+    write_burst("wrap of eight 16-byte beats over a failing line", ax_of(6, fault_addr + 16, 7, 4, 2
+                ), strb);
 
     $display("%s: %0d OKAY beats and %0d SLVERR beats read back", name, okay_beats_read,
              failed_beats_read);
     if (okay_beats_read < 8 || failed_beats_read < 8)
-      fail($sformatf("only %0d OKAY and %0d SLVERR beats read back", okay_beats_read,
-                     failed_beats_read));
+      fail($sformatf(
+           "only %0d OKAY and %0d SLVERR beats read back", okay_beats_read, failed_beats_read));
     reg_write(dev, RegIrqEnable, '0);
     flip(other, foreign, OwnerHome, 1'b0, result);
     restore_regions();
@@ -2009,10 +2018,14 @@ class chc_test_err_flip_count extends chc_err_test;
         end
       join_none
     end
-    while (evicted < Victims && waited++ < 400) begin
+    while (evicted < Victims &&
+    waited++
+    < 400) begin
       @(posedge home.vif[0].clk_i);
       if (home.hbm_vif.aw_valid[dev] === 1'b1 && home.hbm_vif.aw_ready[dev] === 1'b1 &&
-          set_lines.exists(line_of(home.hbm_vif.aw[dev].addr))) begin
+          set_lines.exists(
+              line_of(home.hbm_vif.aw[dev].addr)
+          )) begin
         evicted++;
       end
     end
@@ -2036,9 +2049,15 @@ class chc_test_err_flip_count extends chc_err_test;
     $display("%s: FLIP_COUNT %h, expected %0d written back and %0d invalidated", name,
              result.count, expected_written, clean);
     if (result.count[15:0] != 16'(expected_written) || result.count[31:16] != 16'(clean))
-      fail($sformatf("FLIP_COUNT %0d written back and %0d invalidated, expected %0d and %0d",
-                     result.count[15:0], result.count[31:16], expected_written, clean));
-    check_errors(dev, ErrHbmWrite, CauseHbmWrite, {line_of(failing), 6'b0}, "walk with a failing write");
+      fail($sformatf(
+           "FLIP_COUNT %0d written back and %0d invalidated, expected %0d and %0d",
+           result.count[15:0],
+           result.count[31:16],
+           expected_written,
+           clean
+           ));
+    check_errors(dev, ErrHbmWrite, CauseHbmWrite, {line_of(failing), 6'b0},
+                 "walk with a failing write");
 
     // the lines now belong to the home and read as written, or as memory held them when lost
     foreach (full_set[w]) begin
@@ -2089,7 +2108,9 @@ class chc_test_err_failed_miss extends chc_err_burst_test;
     data_t data[$];
     strb_t strb[$];
     bit slverr[$] = '{1'b0};
-    axi_id_t id = write ? (no_strobe ? axi_id_t'(60) : axi_id_t'(50)) : axi_id_t'(8 + next_id++ % 40);
+    axi_id_t id = write ? (no_strobe ? axi_id_t'(60) : axi_id_t'(50)) : axi_id_t'(8 +
+    next_id++
+    % 40);
     ax = ax_of(id, {line, 6'b0}, 0, 6, 1);
     beat.write = write;
     beat.no_strobe = no_strobe;
@@ -2144,9 +2165,9 @@ class chc_test_err_failed_miss extends chc_err_burst_test;
   function realtime request_after(line_t line, realtime from);
     if (from < 0) return -1;
     foreach (port_events[dev][i])
-      if (port_events[dev][i].kind inside {PortHbmRead, PortLineRequest} &&
+    if (port_events[dev][i].kind inside {PortHbmRead, PortLineRequest} &&
           port_events[dev][i].line == line && port_events[dev][i].when > from)
-        return port_events[dev][i].when;
+      return port_events[dev][i].when;
     return -1;
   endfunction
 
@@ -2159,7 +2180,9 @@ class chc_test_err_failed_miss extends chc_err_burst_test;
   task round(int early_reads, int early_writes, bit no_strobe_write, int racing,
              bit hold_answers = 0, int source = 0);
     bit go_err = source == 2;
-    line_t line = line_of(region_addr(go_err ? home_region : local_region, 4096 + 97 * round_index));
+    line_t line = line_of(
+        region_addr(go_err ? home_region : local_region, 4096 + 97 * round_index)
+    );
     longint start = home.cycle();
     longint release_cycle;
     data_t expected = home.mem_peek(line);
@@ -2173,9 +2196,15 @@ class chc_test_err_failed_miss extends chc_err_burst_test;
     bit early_okay = 0;
     bit okay_seen[2];
     int index = -1;
-    string what = $sformatf("round %0d (%s, %0d reads, %0d writes early, %0d racing%s)",
-                            round_index, go_err ? "GO_ERR" : source == 1 ? "DECERR" : "SLVERR",
-                            early_reads, early_writes, racing, hold_answers ? ", R and B held" : "");
+    string what = $sformatf(
+        "round %0d (%s, %0d reads, %0d writes early, %0d racing%s)",
+        round_index,
+        go_err ? "GO_ERR" : source == 1 ? "DECERR" : "SLVERR",
+        early_reads,
+        early_writes,
+        racing,
+        hold_answers ? ", R and B held" : ""
+    );
     beats.delete();
     round_index++;
 
@@ -2197,7 +2226,9 @@ class chc_test_err_failed_miss extends chc_err_burst_test;
       home.wait_cycles(1);
     end
     if (no_strobe_write) send(line, 1'b1, 1'b1);
-    while (!all_accepted() || (go_err ? index < 0 : !hbm_read_pending(dev, line))) begin
+    while (!all_accepted() || (go_err ? index < 0 : !hbm_read_pending(
+        dev, line
+    ))) begin
       if (waited++ > 2000) break;
       home.wait_cycles(1);
       if (go_err) begin
@@ -2236,8 +2267,12 @@ class chc_test_err_failed_miss extends chc_err_burst_test;
       end
       begin
         int polls = 0;
-        while (request_after(line, failed_at(start, go_err)) < 0 && polls++ < 2000)
-          home.wait_cycles(1);
+        while (request_after(
+            line, failed_at(start, go_err)
+        ) < 0 &&
+        polls++
+        < 2000)
+        home.wait_cycles(1);
         send(line, 1'b0, 1'b0);
         home.wait_cycles(1);
         send(line, 1'b1, 1'b0);
@@ -2249,7 +2284,9 @@ class chc_test_err_failed_miss extends chc_err_burst_test;
     foreach (beats[i]) begin
       bit done = 0;
       int polls = 0;
-      while (!done && polls++ < 3000) begin
+      while (!done &&
+      polls++
+      < 3000) begin
         realtime accepted;
         axi_resp_e resp[$];
         data_t rdata[$];
@@ -2296,14 +2333,23 @@ class chc_test_err_failed_miss extends chc_err_burst_test;
       else windows[window] = 1;
       if (slverr && window inside {"answered before the failure", "without strobes",
                                    "after an answer of the failed miss", "after a new request"})
-        fail($sformatf("%s: beat %0d (%s) joined the failed miss, window '%s'", what, i,
-                       beats[i].write ? "write" : "read", window));
+        fail($sformatf(
+             "%s: beat %0d (%s) joined the failed miss, window '%s'",
+             what,
+             i,
+             beats[i].write ? "write" : "read",
+             window
+             ));
       if (beats[i].no_strobe) continue;
       if (slverr) begin
         joined++;
         if (okay_seen[beats[i].write])
-          fail($sformatf("%s: %s beat %0d joined the failed miss after one that did not", what,
-                         beats[i].write ? "write" : "read", i));
+          fail($sformatf(
+               "%s: %s beat %0d joined the failed miss after one that did not",
+               what,
+               beats[i].write ? "write" : "read",
+               i
+               ));
       end else begin
         okay_seen[beats[i].write] = 1;
         if (accepted < failed) early_okay = 1;
