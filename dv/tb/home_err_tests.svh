@@ -2108,9 +2108,9 @@ class chc_test_err_failed_miss extends chc_err_burst_test;
     data_t data[$];
     strb_t strb[$];
     bit slverr[$] = '{1'b0};
-    axi_id_t id = write ? (no_strobe ? axi_id_t'(60) : axi_id_t'(50)) : axi_id_t'(8 +
-    next_id++
-    % 40);
+    axi_id_t id = axi_id_t'(8 + next_id % 40);
+    if (write) id = no_strobe ? axi_id_t'(60) : axi_id_t'(50);
+    else next_id++;
     ax = ax_of(id, {line, 6'b0}, 0, 6, 1);
     beat.write = write;
     beat.no_strobe = no_strobe;
