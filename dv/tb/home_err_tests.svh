@@ -98,11 +98,22 @@ virtual class chc_err_test extends chc_own_test;
     end
   endtask
 
+  function err_port_event_t empty_event();
+    err_port_event_t ev;
+    ev.cycle = 0;
+    ev.when = $realtime;
+    ev.kind = PortRsp;
+    ev.op = 0;
+    ev.tag = 0;
+    ev.err = 1'b0;
+    ev.line = '0;
+    return ev;
+  endfunction
+
   function void sample_port(int dev, ref err_port_event_t seen[$]);
     virtual chc_link_if vif = home.vif[dev];
     err_port_event_t ev;
-    ev = '{default: 0};
-    ev.when = $realtime;
+    ev = empty_event();
     if (vif.rsp_valid === 1'b1) begin
       ev.kind = PortRsp;
       ev.op   = int'(vif.rsp_msg.op);
@@ -137,8 +148,7 @@ virtual class chc_err_test extends chc_own_test;
       int tag = int'(vif.req_msg.tag);
       if (vif.req_msg.op inside {ReqRdShared, ReqRdOwn}) begin
         tracker_busy[dev][tag] = Held;
-        ev = '{default: 0};
-        ev.when = $realtime;
+        ev = empty_event();
         ev.kind = PortLineRequest;
         ev.tag = tag;
         ev.line = vif.req_msg.addr;
@@ -148,8 +158,7 @@ virtual class chc_err_test extends chc_own_test;
     end
     if (home.hbm_vif.ar_valid[dev] === 1'b1 && home.hbm_vif.ar_ready[dev] === 1'b1) begin
       tracker_busy[dev][int'(home.hbm_vif.ar[dev].id)] = Held;
-      ev = '{default: 0};
-      ev.when = $realtime;
+      ev = empty_event();
       ev.kind = PortHbmRead;
       ev.tag = int'(home.hbm_vif.ar[dev].id);
       ev.line = line_of(home.hbm_vif.ar[dev].addr);
