@@ -345,7 +345,7 @@ class chc_test_err_first_cause extends chc_err_test;
     endcase
   endfunction
 
-  // the cycle after the port event in which the table of the specification records each error
+  // the cycle after the port event in which each error is recorded
   static function int table_latency(err_source_e kind);
     return kind inside {SourceUnexpGo, SourceUnexpWback, SourceUnexpData} ? 2 : 1;
   endfunction
@@ -983,7 +983,7 @@ class chc_test_err_burst_causes extends chc_err_burst_test;
     super.new(home, "err_burst_causes");
   endfunction
 
-  // R and B held at the port busy_end every burst has its responses, then taken in the same cycles
+  // R and B held at the port until every burst has its responses, then taken in the same cycles
   task responses_together(string what, axi_ax_t reads[$], axi_ax_t writes[$], output int meets);
     int handles[$];
     bit expected[$][$];
@@ -1818,8 +1818,8 @@ class chc_test_err_exclusive extends chc_err_burst_test;
 
 endclass
 
-// write bursts answered SLVERR on B: their OKAY beats are written and their SLVERR beats write
-// nothing; failures on the cluster port and on APB record no error
+// write bursts answered SLVERR on B, whose OKAY beats are written and whose SLVERR beats write
+// nothing, and failures on the cluster port and on APB that record no error
 class chc_test_err_write_beats extends chc_err_burst_test;
 
   int unsigned okay_beats_read;
@@ -2087,8 +2087,8 @@ class chc_test_err_flip_count extends chc_err_test;
 endclass
 
 // beats of one line that meet its failed miss while it is completed: the joined beats (five at
-// most) get SLVERR and come first among the reads and among the writes, and the beats that the
-// interface specification puts after the failure start a new miss
+// most) get SLVERR and come first among the reads and among the writes, and beats that come
+// after the failure start a new miss
 class chc_test_err_failed_miss extends chc_err_burst_test;
 
   localparam int MaxJoined = 5;
