@@ -3,7 +3,10 @@ typedef enum int {
   SourceRspReserved,
   SourceHbmRead,
   SourceHbmWrite,
-  SourceRegionAck
+  SourceRegionAck,
+  SourceUnexpGo,
+  SourceUnexpWback,
+  SourceUnexpData
 } err_source_e;
 
 // one error of a trial, aimed at a record cycle relative to the trial's aim
@@ -11,6 +14,7 @@ typedef struct {
   err_source_e kind;
   int offset;
   line_t line;
+  int tag;
   longint planned;
 } err_event_t;
 
@@ -24,6 +28,27 @@ typedef enum int {
   BeatHbmRead
 } err_beat_e;
 
+// a message or response at the device ports, by the cycle in which it was valid there
+typedef enum int {
+  PortRsp,
+  PortFdat,
+  PortSnpReserved,
+  PortHbmReadErr,
+  PortHbmWriteErr,
+  PortHbmRead,
+  PortLineRequest
+} err_port_e;
+
+typedef struct {
+  longint cycle;
+  realtime when;
+  err_port_e kind;
+  int op;
+  int tag;
+  bit err;
+  line_t line;
+} err_port_event_t;
+
 virtual class chc_err_test extends chc_own_test;
 
   localparam longint Held = 64'h7fff_ffff_ffff_ffff;
@@ -35,28 +60,194 @@ virtual class chc_err_test extends chc_own_test;
   bit irq_before[Devices];
   bit edges_watched;
 
+  // port events, and the cycle until which each tracker and table entry counts as busy
+  err_port_event_t port_events[Devices][$];
+  longint tracker_busy[Devices][Trackers];
+  longint entry_busy[Devices][TableEntries];
+
   function new(chc_home home, string name);
     super.new(home, name);
   endfunction
 
+  // the values at a rising edge belong to the cycle that the falling edge after it numbers less one
   task watch_edges();
+    err_port_event_t seen[Devices][$];
     forever begin
       @(posedge home.vif[0].clk_i);
       for (int dev = 0; dev < Devices; dev++) begin
-        if (home.vif[dev].rsp_valid !== 1'b1 || home.vif[dev].rsp_msg.op != RspGoErr) continue;
-        go_errs[dev]++;
-        if (home.hbm_vif.r_valid[dev] === 1'b1 && home.hbm_vif.r_ready[dev] === 1'b1 &&
-            home.hbm_vif.r[dev].resp != RespOkay)
-          go_err_meets[dev]++;
+        seen[dev].delete();
+        if (home.vif[dev].rsp_valid === 1'b1 && home.vif[dev].rsp_msg.op == RspGoErr) begin
+          go_errs[dev]++;
+          if (home.hbm_vif.r_valid[dev] === 1'b1 && home.hbm_vif.r_ready[dev] === 1'b1 &&
+              home.hbm_vif.r[dev].resp != RespOkay)
+            go_err_meets[dev]++;
+        end
+        sample_port(dev, seen[dev]);
       end
       @(negedge home.vif[0].clk_i);
       for (int dev = 0; dev < Devices; dev++) begin
         bit level = home.vif[dev].irq === 1'b1;
         if (level && !irq_before[dev]) irq_rises[dev].push_back(home.cycle());
         irq_before[dev] = level;
+        foreach (seen[dev][i]) begin
+          seen[dev][i].cycle = home.cycle() - 1;
+          port_events[dev].push_back(seen[dev][i]);
+          note_busy(dev, seen[dev][i]);
+        end
       end
     end
   endtask
+
+  function err_port_event_t empty_event();
+    err_port_event_t ev;
+    ev.cycle = 0;
+    ev.when = $realtime;
+    ev.kind = PortRsp;
+    ev.op = 0;
+    ev.tag = 0;
+    ev.err = 1'b0;
+    ev.line = '0;
+    return ev;
+  endfunction
+
+  function void sample_port(int dev, ref err_port_event_t seen[$]);
+    virtual chc_link_if vif = home.vif[dev];
+    err_port_event_t ev;
+    ev = empty_event();
+    if (vif.rsp_valid === 1'b1) begin
+      ev.kind = PortRsp;
+      ev.op   = int'(vif.rsp_msg.op);
+      ev.tag  = int'(vif.rsp_msg.tag);
+      ev.err  = vif.rsp_msg.err;
+      seen.push_back(ev);
+    end
+    if (vif.fdat_valid === 1'b1) begin
+      ev.kind = PortFdat;
+      ev.tag  = int'(vif.fdat_msg.tag);
+      seen.push_back(ev);
+    end
+    if (vif.snp_valid === 1'b1 && vif.snp_msg.op == 2'd3) begin
+      ev.kind = PortSnpReserved;
+      seen.push_back(ev);
+    end
+    if (home.hbm_vif.r_valid[dev] === 1'b1 && home.hbm_vif.r_ready[dev] === 1'b1) begin
+      ev.kind = PortHbmReadErr;
+      ev.tag  = int'(home.hbm_vif.r[dev].id);
+      ev.err  = home.hbm_vif.r[dev].resp inside {RespSlvErr, RespDecErr};
+      seen.push_back(ev);
+    end
+    if (home.hbm_vif.b_valid[dev] === 1'b1 && home.hbm_vif.b_ready[dev] === 1'b1) begin
+      ev.kind = PortHbmWriteErr;
+      ev.tag  = int'(home.hbm_vif.b[dev].id);
+      ev.err  = home.hbm_vif.b[dev].resp inside {RespSlvErr, RespDecErr};
+      seen.push_back(ev);
+    end
+
+    // requests open a tracker or an entry, which stays busy until long after its answer
+    if (vif.link_active === 1'b1 && vif.req_valid === 1'b1) begin
+      int tag = int'(vif.req_msg.tag);
+      if (vif.req_msg.op inside {ReqRdShared, ReqRdOwn}) begin
+        tracker_busy[dev][tag] = Held;
+        ev = empty_event();
+        ev.kind = PortLineRequest;
+        ev.tag = tag;
+        ev.line = vif.req_msg.addr;
+        seen.push_back(ev);
+      end
+      if (vif.req_msg.op inside {ReqCleanEvict, ReqDirtyEvict}) entry_busy[dev][tag] = Held;
+    end
+    if (home.hbm_vif.ar_valid[dev] === 1'b1 && home.hbm_vif.ar_ready[dev] === 1'b1) begin
+      tracker_busy[dev][int'(home.hbm_vif.ar[dev].id)] = Held;
+      ev = empty_event();
+      ev.kind = PortHbmRead;
+      ev.tag = int'(home.hbm_vif.ar[dev].id);
+      ev.line = line_of(home.hbm_vif.ar[dev].addr);
+      seen.push_back(ev);
+    end
+    if (home.hbm_vif.aw_valid[dev] === 1'b1 && home.hbm_vif.aw_ready[dev] === 1'b1)
+      entry_busy[dev][int'(home.hbm_vif.aw[dev].id)] = Held;
+  endfunction
+
+  function void note_busy(int dev, err_port_event_t ev);
+    longint busy_end = ev.cycle + 300;
+    case (ev.kind)
+      PortRsp: begin
+        if (ev.op inside {RspGo, RspGoErr}) tracker_busy[dev][ev.tag] = busy_end;
+        if (ev.op == RspWbAck) entry_busy[dev][ev.tag] = busy_end;
+      end
+      PortFdat: tracker_busy[dev][ev.tag] = busy_end;
+      PortHbmReadErr: tracker_busy[dev][ev.tag] = busy_end;
+      PortHbmWriteErr: entry_busy[dev][ev.tag] = busy_end;
+      default: ;
+    endcase
+  endfunction
+
+  // a tracker or table entry that has been idle for a while
+  function int free_tag(int dev, bit entry);
+    int free[$];
+    for (int i = 0; i < Trackers; i++) begin
+      longint busy_end = entry ? entry_busy[dev][i] : tracker_busy[dev][i];
+      if (busy_end < home.cycle()) free.push_back(i);
+    end
+    if (free.size() == 0) begin
+      fail($sformatf("instance %0d has no idle %s", dev, entry ? "table entry" : "tracker"));
+      return 0;
+    end
+    return free[$urandom_range(free.size()-1)];
+  endfunction
+
+  // the first event of a kind at or after a cycle, -1 when there is none
+  function longint port_cycle(int dev, err_port_e kind, int op, int tag, longint from);
+    foreach (port_events[dev][i]) begin
+      err_port_event_t ev = port_events[dev][i];
+      if (ev.cycle < from || ev.kind != kind) continue;
+      if (op >= 0 && ev.op != op) continue;
+      if (tag >= 0 && ev.tag != tag) continue;
+      if (kind inside {PortHbmReadErr, PortHbmWriteErr} && !ev.err) continue;
+      return ev.cycle;
+    end
+    return -1;
+  endfunction
+
+  // a message of the test's own, placed in the queue by its due cycle
+  function void place_rsp(int dev, rsp_msg_t msg, longint due, bit stray);
+    home_out_rsp_t entry;
+    int at = home.link[dev].rsp_q.size();
+    entry.msg   = msg;
+    entry.due   = due;
+    entry.seq   = ++home.link[dev].rsp_seq_queued;
+    entry.stray = stray;
+    foreach (home.link[dev].rsp_q[i]) begin
+      if (home.link[dev].rsp_q[i].due > due) begin
+        at = i;
+        break;
+      end
+    end
+    home.link[dev].rsp_q.insert(at, entry);
+    if (home.link[dev].last_rsp_due < due) home.link[dev].last_rsp_due = due;
+  endfunction
+
+  function void place_fdat(int dev, dat_msg_t msg, longint due);
+    home_out_dat_t entry;
+    int at = home.link[dev].fdat_q.size();
+    entry.msg = msg;
+    entry.due = due;
+    foreach (home.link[dev].fdat_q[i]) begin
+      if (home.link[dev].fdat_q[i].due > due) begin
+        at = i;
+        break;
+      end
+    end
+    home.link[dev].fdat_q.insert(at, entry);
+    if (home.link[dev].last_fdat_due < due) home.link[dev].last_fdat_due = due;
+  endfunction
+
+  // a held answer moved to its new due cycle, behind the messages due before it
+  function void move_rsp(int dev, int index, longint due);
+    home_out_rsp_t entry = home.link[dev].rsp_q[index];
+    home.link[dev].rsp_q.delete(index);
+    place_rsp(dev, entry.msg, due, entry.stray);
+  endfunction
 
   task start_edges();
     start_watch();
@@ -121,6 +312,7 @@ class chc_test_err_first_cause extends chc_err_test;
   int latency[err_source_e];
   int unsigned collisions;
   int unsigned trials_on_time;
+  int unsigned latency_checks;
 
   err_event_t events[$];
   bit read_done[$];
@@ -146,7 +338,38 @@ class chc_test_err_first_cause extends chc_err_test;
       SourceHbmRead: return ErrHbmRead;
       SourceHbmWrite: return ErrHbmWrite;
       SourceRegionAck: return ErrRegionAck;
+      SourceUnexpGo: return ErrProtocol | ErrUnexpGo;
+      SourceUnexpWback: return ErrProtocol | ErrUnexpWback;
+      SourceUnexpData: return ErrProtocol | ErrUnexpData;
       default: return ErrProtocol | ErrReservedOp;
+    endcase
+  endfunction
+
+  // the cycle after the port event in which each error is recorded
+  static function int table_latency(err_source_e kind);
+    return kind inside {SourceUnexpGo, SourceUnexpWback, SourceUnexpData} ? 2 : 1;
+  endfunction
+
+  // the cycle in which the event of a trial was valid at the ports
+  function longint seen_at(err_event_t ev, longint from);
+    case (ev.kind)
+      SourceSnpReserved: return port_cycle(dev, PortSnpReserved, -1, -1, from);
+      SourceRspReserved: begin
+        for (int op = 4; op < 8; op++) begin
+          longint cycle = port_cycle(dev, PortRsp, op, -1, from);
+          if (cycle >= 0) return cycle;
+        end
+        return -1;
+      end
+      SourceHbmRead: return port_cycle(dev, PortHbmReadErr, -1, -1, from);
+      SourceHbmWrite: return port_cycle(dev, PortHbmWriteErr, -1, -1, from);
+      SourceRegionAck: return port_cycle(dev, PortRsp, int'(RspRegionAck), -1, from);
+      SourceUnexpGo: begin
+        longint go = port_cycle(dev, PortRsp, int'(RspGo), ev.tag, from);
+        return go >= 0 ? go : port_cycle(dev, PortRsp, int'(RspGoErr), ev.tag, from);
+      end
+      SourceUnexpWback: return port_cycle(dev, PortRsp, int'(RspWbAck), ev.tag, from);
+      default: return port_cycle(dev, PortFdat, -1, ev.tag, from);
     endcase
   endfunction
 
@@ -269,11 +492,11 @@ class chc_test_err_first_cause extends chc_err_test;
   function void schedule(int k, longint cycle);
     events[k].planned = cycle;
     case (events[k].kind)
-      SourceHbmRead: home.hbm.read_release[events[k].line] = cycle;
+      SourceHbmRead:  home.hbm.read_release[events[k].line] = cycle;
       SourceHbmWrite: home.hbm.write_release[events[k].line] = cycle;
       SourceRegionAck: begin
         int index = region_ack_index();
-        if (index >= 0) home.link[dev].rsp_q[index].due = cycle;
+        if (index >= 0) move_rsp(dev, index, cycle);
       end
       SourceSnpReserved: begin
         snp_msg_t msg;
@@ -288,7 +511,26 @@ class chc_test_err_first_cause extends chc_err_test;
         msg.grant = GrantS;
         msg.err = 1'b0;
         msg.tag = 6'($urandom);
-        void'(home.link[dev].queue_rsp(msg, '0, 1'b0, cycle - longint'(home.cfg.latency_out())));
+        place_rsp(dev, msg, cycle, 1'b0);
+      end
+
+      // a GO or GO_ERR for an idle tracker, a WbAck for an idle entry, a beat for an idle tracker
+      SourceUnexpGo, SourceUnexpWback: begin
+        rsp_msg_t msg;
+        bit wback = events[k].kind == SourceUnexpWback;
+        events[k].tag = free_tag(dev, wback);
+        msg.op = wback ? RspWbAck : ($urandom_range(1) ? RspGo : RspGoErr);
+        msg.grant = grant_e'($urandom_range(1));
+        msg.err = 1'b0;
+        msg.tag = 6'(events[k].tag);
+        place_rsp(dev, msg, cycle, 1'b1);
+      end
+      SourceUnexpData: begin
+        dat_msg_t msg;
+        events[k].tag = free_tag(dev, 1'b0);
+        msg.tag = 6'(events[k].tag);
+        msg.data = random_data();
+        place_fdat(dev, msg, cycle);
       end
       default: ;
     endcase
@@ -327,6 +569,7 @@ class chc_test_err_first_cause extends chc_err_test;
 
   // one trial: every event aimed at its record cycle, then the registers read
   task trial(string what, err_event_t plan[$], bit calibrating = 0);
+    longint port_seen = -1;
     longint aim;
     longint start;
     longint rise;
@@ -379,9 +622,23 @@ class chc_test_err_first_cause extends chc_err_test;
     end
     addr = address_of(events[first]);
 
+    // an event off its planned cycle at the ports spoils the aim, whatever the block did
+    foreach (events[k]) begin
+      longint seen = seen_at(events[k], start);
+      if (seen != events[k].planned)
+        fail($sformatf(
+             "%s: %s at the ports in cycle %0d, planned for %0d",
+             what,
+             events[k].kind.name(),
+             seen,
+             events[k].planned
+             ));
+      if (k == 0) port_seen = seen;
+    end
+
     if (calibrating) begin
-      if (rise < 0) fail($sformatf("%s: irq_o never rose", what));
-      else latency[events[0].kind] = int'(rise - events[0].planned);
+      if (rise < 0 || port_seen < 0) fail($sformatf("%s: irq_o never rose", what));
+      else measured = int'(rise - port_seen) - 1;
     end else if (rise != aim + most + earliest) begin
       fail($sformatf("%s: irq_o rose in cycle %0d, aimed at %0d", what, rise, aim + most + earliest
            ));
@@ -395,28 +652,34 @@ class chc_test_err_first_cause extends chc_err_test;
     foreach (events[k]) finish(k);
   endtask
 
+  int measured;
+
   function err_event_t event_of(err_source_e kind, int offset);
     err_event_t ev;
     ev.kind = kind;
     ev.offset = offset;
     ev.line = '0;
+    ev.tag = 0;
     ev.planned = 0;
     return ev;
   endfunction
 
+  // each cause alone, twice: the cycle in which it is recorded must be the one of the table
   task calibrate(err_source_e kind);
     err_event_t plan[$];
-    int seen[2];
+    int expected = table_latency(kind);
     plan.push_back(event_of(kind, 0));
+    latency[kind] = expected + 1;
     for (int round = 0; round < 2; round++) begin
-      latency[kind] = 0;
+      measured = -1;
       trial($sformatf("%s alone", kind.name()), plan, 1'b1);
-      seen[round] = latency[kind];
+      $display("%s: %s recorded in t+%0d, the table gives t+%0d", name, kind.name(), measured,
+               expected);
+      if (measured != expected)
+        fail($sformatf(
+             "%s recorded in t+%0d, the table gives t+%0d", kind.name(), measured, expected));
+      else latency_checks++;
     end
-    if (seen[0] != seen[1])
-      fail($sformatf(
-           "%s recorded %0d and then %0d cycles after the port", kind.name(), seen[0], seen[1]));
-    $display("%s: %s recorded %0d cycles after it was driven", name, kind.name(), latency[kind]);
   endtask
 
   task pair(err_source_e first, err_source_e second);
@@ -452,12 +715,21 @@ class chc_test_err_first_cause extends chc_err_test;
     calibrate(SourceHbmRead);
     calibrate(SourceHbmWrite);
     calibrate(SourceRegionAck);
+    calibrate(SourceUnexpGo);
+    calibrate(SourceUnexpWback);
+    calibrate(SourceUnexpData);
+    if (latency_checks != 16)
+      fail($sformatf("%0d of 16 recording cycles measured", latency_checks));
 
     pair(SourceSnpReserved, SourceRegionAck);
     pair(SourceHbmRead, SourceHbmWrite);
     pair(SourceRspReserved, SourceHbmRead);
     pair(SourceHbmWrite, SourceRegionAck);
     pair(SourceSnpReserved, SourceHbmWrite);
+    pair(SourceUnexpGo, SourceHbmRead);
+    pair(SourceUnexpWback, SourceHbmWrite);
+    pair(SourceUnexpData, SourceRegionAck);
+    pair(SourceUnexpData, SourceHbmRead);
 
     plan = '{event_of(SourceHbmRead, 0), event_of(SourceHbmWrite, 0), event_of(SourceRegionAck, 0)};
     trial("hbm read, hbm write and RegionAck together", plan);
@@ -475,9 +747,24 @@ class chc_test_err_first_cause extends chc_err_test;
         event_of(SourceSnpReserved, 1)
     };
     trial("hbm write and RegionAck, a cycle before the others", plan);
+    plan = '{
+        event_of(SourceUnexpGo, 0),
+        event_of(SourceUnexpData, 0),
+        event_of(SourceHbmRead, 0),
+        event_of(SourceHbmWrite, 0),
+        event_of(SourceRegionAck, 0)
+    };
+    trial("unexpected GO and data with hbm read, hbm write and RegionAck", plan);
+    plan = '{
+        event_of(SourceHbmWrite, 0),
+        event_of(SourceRegionAck, 0),
+        event_of(SourceUnexpData, 1),
+        event_of(SourceSnpReserved, 1)
+    };
+    trial("hbm write and RegionAck, a cycle before unexpected data", plan);
 
-    // five pairs at offset 0 and three trials of three or four causes
-    expected = 5 + 3;
+    // nine pairs at offset 0 and five trials of three to five causes
+    expected = 9 + 5;
     $display("%s: %0d trials on their aimed cycle, %0d collisions in one cycle", name,
              trials_on_time, collisions);
     if (collisions != expected)
@@ -493,8 +780,8 @@ class chc_test_err_first_cause extends chc_err_test;
 
 endclass
 
-// beats of one burst, and R and B of different IDs, that meet several SLVERR causes
-class chc_test_err_burst_causes extends chc_err_test;
+// bursts whose beats meet the SLVERR causes of the regions set up by the test
+virtual class chc_err_burst_test extends chc_err_test;
 
   int dev;
   int other;
@@ -506,9 +793,11 @@ class chc_test_err_burst_causes extends chc_err_test;
   bit faults[line_t];
   int unsigned mixed_bursts;
   int unsigned cause_count[err_beat_e];
+  data_t last_data[$];
+  line_t burst_lines[$];
 
-  function new(chc_home home);
-    super.new(home, "err_burst_causes");
+  function new(chc_home home, string name);
+    super.new(home, name);
   endfunction
 
   function err_beat_e beat_cause(bit write, bit illegal, line_t line, strb_t strb);
@@ -526,14 +815,14 @@ class chc_test_err_burst_causes extends chc_err_test;
     return cause inside {BeatIllegal, BeatForeign, BeatGoErr, BeatHbmRead};
   endfunction
 
-  function axi_ax_t ax_of(axi_id_t id, addr_t addr, int len, int size, int burst);
+  function axi_ax_t ax_of(axi_id_t id, addr_t addr, int len, int size, int burst, bit lock = 0);
     axi_ax_t ax;
     ax.id = id;
     ax.addr = addr;
     ax.len = 8'(len);
     ax.size = 3'(size);
     ax.burst = axi_burst_e'(burst);
-    ax.lock = 1'b0;
+    ax.lock = lock;
     ax.cache = 4'b0011;
     ax.prot = 3'b000;
     return ax;
@@ -579,6 +868,8 @@ class chc_test_err_burst_causes extends chc_err_test;
       data.push_back(random_data());
     end
     if (causes.num() > 1) mixed_bursts++;
+    last_data = data;
+    burst_lines = lines;
     handle = cluster.start_axi(dev, write, ax, illegal, data, strb, expected);
   endtask
 
@@ -651,6 +942,45 @@ class chc_test_err_burst_causes extends chc_err_test;
     if (line_requests[dev][i].line == line) return 1;
     for (int i = 0; i < hbm_reads[dev].size(); i++) if (hbm_reads[dev][i].line == line) return 1;
     return 0;
+  endfunction
+
+  // a home region, then one foreign (owned by the other instance), one that the home refuses
+  // (claimed by the other instance while this one's table still says home) and a local one
+  task setup_regions(region_t base);
+    own_flip_result_t result;
+    dev = $urandom_range(Devices - 1);
+    other = (dev + 1 + $urandom_range(Devices - 2)) % Devices;
+    code = owner_of_instance(inst_id_t'(dev));
+    home_region = base;
+    foreign = home_region + 10'd1;
+    refused = home_region + 10'd2;
+    local_region = home_region + 10'd3;
+    $display(
+        "%s: instance %0d, regions %0d home, %0d foreign (instance %0d), %0d claimed, %0d local",
+        name, dev, home_region, foreign, other, refused, local_region);
+    start_edges();
+    flip(dev, foreign, owner_of_instance(inst_id_t'(other)), 1'b0, result);
+    flip(other, refused, owner_of_instance(inst_id_t'(other)), 1'b0, result);
+    flip(dev, local_region, code, 1'b0, result);
+    clear_all(dev);
+  endtask
+
+  task restore_regions();
+    own_flip_result_t result;
+    reg_write(dev, RegErrStatus, '1);
+    reg_write(dev, RegIrqStatus, '1);
+    flip(dev, local_region, OwnerHome, 1'b0, result);
+    flip(dev, foreign, OwnerHome, 1'b0, result);
+    flip(other, refused, OwnerHome, 1'b0, result);
+  endtask
+
+endclass
+
+// beats of one burst, and R and B of different IDs, that meet several SLVERR causes
+class chc_test_err_burst_causes extends chc_err_burst_test;
+
+  function new(chc_home home);
+    super.new(home, "err_burst_causes");
   endfunction
 
   // R and B held at the port until every burst has its responses, then taken in the same cycles
@@ -1191,6 +1521,899 @@ class chc_test_err_apb_flip extends chc_err_test;
 
 endclass
 
+// ERR_ADDR of each cause: the line of an hbm error, the region of a refused RegionAck, zero for a
+// protocol error, and no change while an earlier error is held
+class chc_test_err_addr extends chc_err_burst_test;
+
+  int unsigned checked;
+
+  function new(chc_home home);
+    super.new(home, "err_addr");
+  endfunction
+
+  task wait_recorded(string what);
+    int waited = 0;
+    logic [ApbDataWidth-1:0] status;
+    do begin
+      home.wait_cycles(4);
+      reg_read(dev, RegIrqStatus, status);
+    end while (!status[1] &&
+    waited++
+    < 500);
+    if (!status[1]) fail($sformatf("%s: no error recorded", what));
+  endtask
+
+  task expect_first(logic [ApbDataWidth-1:0] status, int cause, addr_t addr, string what);
+    check_errors(dev, status, cause, addr, what);
+    checked++;
+  endtask
+
+  // one narrow or unaligned access whose miss fails at hbm
+  task hbm_read_error(string what, bit write, axi_ax_t ax, addr_t failing);
+    strb_t strb[$];
+    arm_fault(failing);
+    if (write) for (int n = 0; n <= int'(ax.len); n++) strb.push_back(random_strb() | 1);
+    burst(what, write, ax, 1'b0, strb);
+    fault_used(failing);
+    wait_recorded(what);
+  endtask
+
+  task protocol_error(int kind);
+    rsp_msg_t msg;
+    msg.grant = GrantS;
+    msg.err   = 1'b0;
+    msg.tag   = 6'($urandom);
+    case (kind)
+      0: begin
+        msg.op = rsp_op_e'(3'(4 + $urandom_range(3)));
+        place_rsp(dev, msg, home.cycle() + 2, 1'b0);
+      end
+      1: begin
+        snp_msg_t snp;
+        snp.op   = snp_op_e'(2'd3);
+        snp.addr = line_of(region_base(home_region) + 64);
+        snp.tag  = home.link[dev].alloc_tag();
+        home.link[dev].queue_snp(snp, home.cycle());
+      end
+      2: begin
+        msg.op  = RspRegionAck;
+        msg.err = 1'($urandom);
+        place_rsp(dev, msg, home.cycle() + 2, 1'b0);
+      end
+      3: begin
+        msg.op  = RspGo;
+        msg.tag = 6'(free_tag(dev, 1'b0));
+        place_rsp(dev, msg, home.cycle() + 2, 1'b1);
+      end
+      4: begin
+        msg.op  = RspWbAck;
+        msg.tag = 6'(free_tag(dev, 1'b1));
+        place_rsp(dev, msg, home.cycle() + 2, 1'b1);
+      end
+      default: begin
+        dat_msg_t beat;
+        beat.tag  = 6'(free_tag(dev, 1'b0));
+        beat.data = random_data();
+        place_fdat(dev, beat, home.cycle() + 2);
+      end
+    endcase
+    wait_recorded($sformatf("protocol error %0d", kind));
+  endtask
+
+  task body();
+    own_flip_result_t result;
+    logic [ApbDataWidth-1:0] status;
+    region_t high;
+    addr_t failing;
+    addr_t written[$];
+    line_t lost[$];
+    int index = 0;
+
+    setup_regions(region_t'(100 + 5 * $urandom_range(100)));
+    $display("%s: window base %h", name, home.cfg.hbm_base);
+
+    // hbm read errors: a byte read, a burst that crosses into the failing line, a partial write
+    failing = region_addr(local_region, 100);
+    hbm_read_error("byte read at offset 43", 1'b0, ax_of(1, failing + 43, 0, 0, 1), failing);
+    expect_first(ErrHbmRead, CauseHbmRead, failing, "byte read at offset 43");
+    clear_all(dev);
+    failing = region_addr(local_region, 201);
+    hbm_read_error("incr burst into the failing line", 1'b0, ax_of(2, failing - 64 + 48, 7, 4, 1),
+                   failing);
+    expect_first(ErrHbmRead, CauseHbmRead, failing, "incr burst into the failing line");
+    clear_all(dev);
+    failing = region_addr(local_region, 302);
+    hbm_read_error("write of the last byte", 1'b1, ax_of(3, failing + 63, 0, 0, 1), failing);
+    expect_first(ErrHbmRead, CauseHbmRead, failing, "write of the last byte");
+
+    // a protocol error after each of them loads zero
+    for (int kind = 0; kind < 6; kind++) begin
+      clear_all(dev);
+      failing = region_addr(local_region, 400 + kind);
+      hbm_read_error("read before a protocol error", 1'b0, ax_of(4, failing + 8, 0, 3, 1), failing);
+      clear_all(dev);
+      protocol_error(kind);
+      reg_read(dev, RegErrStatus, status);
+      if (status[3:0] != 4'b0001)
+        fail($sformatf("protocol error %0d: ERR_STATUS %h", kind, status));
+      expect_reg(dev, RegErrFirst, CauseProtocol, $sformatf("protocol error %0d", kind));
+      expect_reg(dev, RegErrAddrLo, '0, $sformatf("protocol error %0d", kind));
+      expect_reg(dev, RegErrAddrHi, '0, $sformatf("protocol error %0d", kind));
+      checked++;
+    end
+
+    // with PROTOCOL still set, an hbm error is not first and leaves the address at zero
+    reg_write(dev, RegErrStatus, 32'h0000_1f00);
+    failing = region_addr(local_region, 500);
+    hbm_read_error("read while a protocol error is held", 1'b0, ax_of(5, failing, 0, 6, 1),
+                   failing);
+    reg_read(dev, RegErrStatus, status);
+    if (status[3:0] != 4'b0011) fail($sformatf("two held errors: ERR_STATUS %h", status));
+    expect_reg(dev, RegErrFirst, CauseProtocol, "hbm error behind a protocol error");
+    expect_reg(dev, RegErrAddrLo, '0, "hbm error behind a protocol error");
+    expect_reg(dev, RegErrAddrHi, '0, "hbm error behind a protocol error");
+    checked++;
+
+    // an hbm write error: dirty local lines written back by a flip to the same owner
+    clear_all(dev);
+    for (int w = 0; w < 3; w++) begin
+      addr_t addr = region_addr(local_region, 600 + 7 * w) + addr_t'($urandom_range(63));
+      cluster_write(dev, addr, random_data(), random_strb() | 1);
+      written.push_back({line_of(addr), 6'b0});
+    end
+    home.hbm.fail_next_write(line_of(written[1]), RespDecErr);
+    flip(dev, local_region, code, 1'b0, result);
+    if (home.hbm.write_faults.exists(line_of(written[1])))
+      fail("the flip never wrote the failing line");
+    lost.push_back(line_of(written[1]));
+    home.lines_lost(dev, lost);
+    expect_first(ErrHbmWrite, CauseHbmWrite, written[1], "hbm write error in a flip");
+    if (result.count[15:0] != 16'd3)
+      fail($sformatf("flip wrote back %0d lines, expected 3", result.count[15:0]));
+
+    // a refused claim of a region with all index bits set
+    clear_all(dev);
+    high = 10'h3ff - 10'($urandom_range(3));
+    flip(other, high, owner_of_instance(inst_id_t'(other)), 1'b0, result);
+    flip(dev, high, code, 1'b1, result);
+    expect_first(ErrRegionAck, CauseRegionAck, region_base(high), "refused claim");
+    expect_reg(dev, RegIrqStatus, IrqError | IrqFlipDone, "refused claim");
+    flip(other, high, OwnerHome, 1'b0, result);
+
+    $display("%s: %0d first-error addresses checked", name, checked);
+    if (checked != 12) fail($sformatf("%0d of 12 address checks ran", checked));
+    restore_regions();
+    wait_quiet();
+    home.print_stats();
+  endtask
+
+endclass
+
+// exclusive reads and writes meet every SLVERR cause and are answered as normal accesses
+class chc_test_err_exclusive extends chc_err_burst_test;
+
+  int unsigned exclusive_beats;
+
+  function new(chc_home home);
+    super.new(home, "err_exclusive");
+  endfunction
+
+  // an exclusive write whose OKAY beats must then read back merged into the lines as they were
+  task write_and_check(string what, axi_ax_t ax, bit illegal, strb_t strb[$]);
+    data_t previous[line_t];
+    bit expected_err[$];
+    line_t lines[$];
+    data_t expected[line_t];
+    line_t used[$];
+    int handle;
+    beat_lines(ax, illegal, lines);
+
+    // a failing line stays out of the cache, so its value is taken from hbm
+    foreach (lines[n]) begin
+      if (previous.exists(lines[n])) continue;
+      if (faults.exists(lines[n])) begin
+        previous[lines[n]] = home.mem_peek(lines[n]);
+      end else if (beat_cause(1'b0, 1'b0, lines[n], '1) == BeatOkay) begin
+        data_t value;
+        cluster_read(dev, {lines[n], 6'b0}, value);
+        previous[lines[n]] = value;
+      end
+    end
+    start_burst_of(what, 1'b1, ax, illegal, strb, handle, expected_err);
+    check_burst(what, 1'b1, handle, expected_err);
+    exclusive_beats += expected_err.size();
+    foreach (previous[line]) expected[line] = previous[line];
+    foreach (burst_lines[n])
+      if (!expected_err[n] && expected.exists(burst_lines[n]))
+        expected[burst_lines[n]] = chc_merge(expected[burst_lines[n]], last_data[n], strb[n]);
+    foreach (faults[line]) if (expected.exists(line)) used.push_back(line);
+    foreach (used[i]) fault_used({used[i], 6'b0});
+    foreach (expected[line])
+      cluster_read_expect(dev, {line, 6'b0}, expected[line], {what, ", read back"});
+  endtask
+
+  task read_check(string what, axi_ax_t ax, bit illegal);
+    strb_t none[$];
+    burst(what, 1'b0, ax, illegal, none);
+    exclusive_beats += int'(ax.len) + 1;
+  endtask
+
+  task body();
+    strb_t strb[$];
+    addr_t fault_addr;
+    logic [ApbDataWidth-1:0] status;
+    int rises;
+
+    setup_regions(region_t'(600 + 5 * $urandom_range(60)));
+    reg_write(dev, RegIrqEnable, IrqError);
+    rises = irq_rises[dev].size();
+
+    // clean exclusive accesses, a pair on one line and a narrow pair as software issues them
+    read_check("exclusive read of a home line", ax_of(1, region_base(home_region), 0, 6, 1, 1),
+               1'b0);
+    strb = '{'1};
+    write_and_check("exclusive write of the same home line", ax_of(
+                    1, region_base(home_region), 0, 6, 1, 1), 1'b0, strb);
+    read_check("exclusive read of a local line", ax_of(2, region_base(local_region), 1, 6, 1, 1),
+               1'b0);
+    strb = '{random_strb(), '1};
+    write_and_check("exclusive write of local lines", ax_of(2, region_base(local_region), 1, 6, 1, 1
+                    ), 1'b0, strb);
+    read_check("narrow exclusive read", ax_of(3, region_base(home_region) + 4096 + 8, 0, 2, 1, 1),
+               1'b0);
+    strb = '{64'h0000_0000_0000_0f00};
+    write_and_check("narrow exclusive write", ax_of(
+                    3, region_base(home_region) + 4096 + 8, 0, 2, 1, 1), 1'b0, strb);
+
+    // illegal, foreign and GO_ERR beats, alone and beside OKAY beats
+    read_check("exclusive burst of type 3", ax_of(4, region_base(home_region) + 8192, 1, 6, 3, 1),
+               1'b1);
+    strb = '{'1, '1};
+    write_and_check("exclusive write burst of type 3", ax_of(
+                    4, region_base(home_region) + 8192, 1, 6, 3, 1), 1'b1, strb);
+    read_check("exclusive wrap of three beats", ax_of(
+               5, region_base(local_region) + 8192, 2, 6, 2, 1), 1'b1);
+    read_check("exclusive read of a foreign line", ax_of(6, region_base(foreign), 0, 6, 1, 1),
+               1'b0);
+    strb = '{'1};
+    write_and_check("exclusive write of a foreign line", ax_of(6, region_base(foreign), 0, 6, 1, 1),
+                    1'b0, strb);
+    read_check("exclusive read answered GO_ERR", ax_of(7, region_base(refused), 0, 6, 1, 1), 1'b0);
+    write_and_check("exclusive write answered GO_ERR", ax_of(7, region_base(refused), 0, 6, 1, 1),
+                    1'b0, strb);
+    read_check("exclusive read from a home region into a foreign one", ax_of(
+               8, last_lines(home_region, 2), 3, 6, 1, 1), 1'b0);
+    strb = '{'1, random_strb(), '1, '1};
+    write_and_check("exclusive write from a claimed region into a local one", ax_of(
+                    9, last_lines(refused, 2), 3, 6, 1, 1), 1'b0, strb);
+
+    // none of these records an error
+    expect_reg(dev, RegErrStatus, '0, "exclusive accesses without an hbm error");
+    expect_reg(dev, RegIrqStatus, '0, "exclusive accesses without an hbm error");
+    if (irq_rises[dev].size() != rises) fail("irq_o rose without an error");
+
+    // hbm read errors
+    fault_addr = region_base(local_region) + 16384;
+    arm_fault(fault_addr);
+    read_check("exclusive read of a failing local line", ax_of(10, fault_addr, 0, 6, 1, 1), 1'b0);
+    fault_used(fault_addr);
+    fault_addr = region_base(local_region) + 20480 + 64;
+    arm_fault(fault_addr);
+    strb = '{'1, '1, random_strb()};
+    write_and_check("exclusive write across a failing local line", ax_of(
+                    11, fault_addr - 64, 2, 6, 1, 1), 1'b0, strb);
+    reg_read(dev, RegErrStatus, status);
+    if (status != ErrHbmRead) fail($sformatf("ERR_STATUS %h after two hbm read errors", status));
+
+    $display("%s: %0d exclusive beats of %0d kinds, GO_ERR %0d", name, exclusive_beats,
+             cause_count.num(), go_errs[dev]);
+    for (int c = BeatOkay; c <= BeatHbmRead; c++)
+      if (c != BeatNoAccess && !cause_count.exists(err_beat_e'(c)))
+        fail($sformatf("no exclusive beat of kind %s", err_beat_e'(c)));
+    reg_write(dev, RegIrqEnable, '0);
+    restore_regions();
+    wait_quiet();
+    home.print_stats();
+  endtask
+
+endclass
+
+// write bursts answered SLVERR on B, whose OKAY beats are written and whose SLVERR beats write
+// nothing, and failures on the cluster port and on APB that record no error
+class chc_test_err_write_beats extends chc_err_burst_test;
+
+  int unsigned okay_beats_read;
+  int unsigned failed_beats_read;
+
+  function new(chc_home home);
+    super.new(home, "err_write_beats");
+  endfunction
+
+  // the value of a line before a burst, from the instance itself or, for a line that it must not
+  // reach, from the owner of the region
+  task value_of(line_t line, int reader, output data_t value);
+    if (faults.exists(line)) value = home.mem_peek(line);
+    else cluster_read(reader, {line, 6'b0}, value);
+  endtask
+
+  function int reader_of(line_t line);
+    region_t region = line_region(line);
+    if (line_in_window(line, home.cfg.hbm_base) && (region == foreign || region == refused))
+      return other;
+    return dev;
+  endfunction
+
+  task write_burst(string what, axi_ax_t ax, strb_t strb[$]);
+    data_t previous[line_t];
+    data_t expected[line_t];
+    bit expected_err[$];
+    line_t lines[$];
+    line_t used[$];
+    int handle;
+    bit any = 0;
+    beat_lines(ax, 1'b0, lines);
+    foreach (lines[n]) begin
+      data_t value;
+      if (previous.exists(lines[n])) continue;
+      value_of(lines[n], reader_of(lines[n]), value);
+      previous[lines[n]] = value;
+    end
+    start_burst_of(what, 1'b1, ax, 1'b0, strb, handle, expected_err);
+    check_burst(what, 1'b1, handle, expected_err);
+    foreach (expected_err[n]) any |= expected_err[n];
+    if (!any) fail($sformatf("%s: no beat meets an error", what));
+    foreach (previous[line]) expected[line] = previous[line];
+    foreach (burst_lines[n]) begin
+      if (expected_err[n]) failed_beats_read++;
+      else begin
+        okay_beats_read++;
+        expected[burst_lines[n]] = chc_merge(expected[burst_lines[n]], last_data[n], strb[n]);
+      end
+    end
+    foreach (faults[line]) if (expected.exists(line)) used.push_back(line);
+    foreach (used[i]) fault_used({used[i], 6'b0});
+    foreach (expected[line])
+      cluster_read_expect(reader_of(line), {line, 6'b0}, expected[line], {what, ", read back"});
+  endtask
+
+  task body();
+    strb_t strb[$];
+    addr_t fault_addr;
+    logic [ApbDataWidth-1:0] status;
+    int rises;
+    int handle;
+    bit expected[$];
+    own_flip_result_t result;
+
+    setup_regions(region_t'(300 + 5 * $urandom_range(60)));
+
+    // the other instance owns the foreign and the claimed region, so it reads their lines
+    flip(other, foreign, owner_of_instance(inst_id_t'(other)), 1'b0, result);
+    reg_write(dev, RegIrqEnable, IrqError | IrqFlipDone);
+    reg_write(dev, RegIrqStatus, '1);
+    home.wait_cycles(3);
+    rises = irq_rises[dev].size();
+
+    // failures that record nothing: foreign and GO_ERR beats, illegal bursts and PSLVERR
+    strb  = '{'1, random_strb(), '1, random_strb()};
+    write_burst("write from a home region into a foreign one", ax_of(
+                1, last_lines(home_region, 2), 3, 6, 1), strb);
+    strb = '{random_strb(), '1, '1, '1};
+    write_burst("write from a claimed region into a local one", ax_of(
+                2, last_lines(refused, 1), 2, 6, 1), strb);
+    strb = '{'1, '1};
+    start_burst_of("illegal write", 1'b1, ax_of(3, region_base(home_region) + 4096, 1, 6, 3), 1'b1,
+                   strb, handle, expected);
+    check_burst("illegal write", 1'b1, handle, expected);
+    expect_refused(dev, 1'b0, 12'h0FC, '0, 4'h0, "unmapped read");
+    expect_refused(dev, 1'b1, RegFlipCtrl, FlipStart | 32'h0002_0000 | 32'(home_region), 4'hf,
+                   "start with owner 2");
+    expect_reg(dev, RegErrStatus, '0, "failures that record nothing");
+    expect_reg(dev, RegIrqStatus, '0, "failures that record nothing");
+    if (irq_rises[dev].size() != rises) fail("irq_o rose for a failure that records nothing");
+
+    // hbm read errors on one line of a burst
+    fault_addr = region_base(local_region) + 8192 + 64;
+    arm_fault(fault_addr);
+    strb = '{random_strb(), '1, random_strb() | 1};
+    write_burst("write across a failing local line", ax_of(4, fault_addr - 64, 2, 6, 1), strb);
+    reg_read(dev, RegErrStatus, status);
+    if (status != ErrHbmRead) fail($sformatf("ERR_STATUS %h after one hbm read error", status));
+
+    // three beats of a fixed burst join one failing miss, then a read sees the line as before
+    fault_addr = region_base(local_region) + 12288;
+    arm_fault(fault_addr);
+    strb = '{random_strb() | 1, '1, random_strb() | 1};
+    write_burst("fixed write of a failing line", ax_of(5, fault_addr, 2, 6, 0), strb);
+
+    // a wrap that crosses from OKAY beats into a failing line within one burst
+    fault_addr = region_base(local_region) + 16384 + 64;
+    arm_fault(fault_addr);
+    strb = '{'1, '1, '1, '1, random_strb(), random_strb(), random_strb(), random_strb()};
+    write_burst("wrap of eight 16-byte beats over a failing line", ax_of(6, fault_addr + 16, 7, 4, 2
+                ), strb);
+
+    $display("%s: %0d OKAY beats and %0d SLVERR beats read back", name, okay_beats_read,
+             failed_beats_read);
+    if (okay_beats_read < 8 || failed_beats_read < 8)
+      fail($sformatf(
+           "only %0d OKAY and %0d SLVERR beats read back", okay_beats_read, failed_beats_read));
+    reg_write(dev, RegIrqEnable, '0);
+    flip(other, foreign, OwnerHome, 1'b0, result);
+    restore_regions();
+    wait_quiet();
+    home.print_stats();
+  endtask
+
+endclass
+
+// FLIP_COUNT counts a line whose hbm write fails in the walk, and not a line of the region that
+// another miss evicts as its victim during the flip
+class chc_test_err_flip_count extends chc_err_test;
+
+  localparam int Victims = 2;
+
+  function new(chc_home home);
+    super.new(home, "err_flip_count");
+  endfunction
+
+  // lines of one bank and set, 64 KiB apart
+  function addr_t set_alias(addr_t first, int index);
+    return first + addr_t'(index) * Banks * `CHC_SETS * 64;
+  endfunction
+
+  task body();
+    int dev = $urandom_range(Devices - 1);
+    owner_t code = owner_of_instance(inst_id_t'(dev));
+    region_t region = region_t'(700 + $urandom_range(200));
+    int set_index = $urandom_range(Banks * `CHC_SETS - 1);
+    int dirty = 4 + $urandom_range(4);
+    int clean = 3 + $urandom_range(4);
+    addr_t full_set[$];
+    line_t set_lines[line_t];
+    addr_t failing;
+    line_t lost[$];
+    own_flip_result_t result;
+    logic [ApbDataWidth-1:0] status;
+    int evicted = 0;
+    int waited = 0;
+    bit read_done = 0;
+    int misses_done = 0;
+    int expected_written;
+
+    $display("%s: instance %0d, region %0d, set %0d, %0d dirty and %0d clean lines elsewhere",
+             name, dev, region, set_index, dirty, clean);
+    start_edges();
+    flip(dev, region, code, 1'b0, result);
+    clear_all(dev);
+
+    // one set filled with dirty lines of the region, and dirty and clean lines in other sets
+    for (int w = 0; w < Ways; w++) begin
+      full_set.push_back(set_alias(region_addr(region, set_index), w));
+      set_lines[line_of(full_set[w])] = 1;
+    end
+    foreach (full_set[w]) cluster_write(dev, full_set[w], random_data(), '1);
+    for (int i = 0; i < dirty; i++) begin
+      addr_t addr = region_addr(region, (set_index + 1 + i) % (Banks * `CHC_SETS));
+      cluster_write(dev, addr, random_data(), random_strb() | 1);
+      if (i == 1) failing = addr;
+    end
+    for (int i = 0; i < clean; i++) begin
+      data_t data;
+      cluster_read(dev, region_addr(region, (set_index + 1 + dirty + i) % (Banks * `CHC_SETS)),
+                   data);
+    end
+    home.hbm.fail_next_write(line_of(failing), RespSlvErr);
+
+    // a slow read of a home line holds the flip in its drain step
+    slow_home(250);
+    fork
+      begin
+        data_t data;
+        cluster_read(dev, host_line(70000), data);
+        read_done = 1;
+      end
+    join_none
+    home.wait_cycles(20);
+    start_flip(dev, region, OwnerHome);
+
+    // misses of home lines on the full set evict lines of the region meanwhile
+    for (int v = 0; v < Victims; v++) begin
+      automatic addr_t addr = set_alias(host_line(set_index), 40 + v);
+      fork
+        begin
+          cluster_write(dev, addr, random_data(), '1);
+          misses_done++;
+        end
+      join_none
+    end
+    while (evicted < Victims &&
+    waited++
+    < 400) begin
+      @(posedge home.vif[0].clk_i);
+      if (home.hbm_vif.aw_valid[dev] === 1'b1 && home.hbm_vif.aw_ready[dev] === 1'b1 &&
+          set_lines.exists(
+              line_of(home.hbm_vif.aw[dev].addr)
+          )) begin
+        evicted++;
+      end
+    end
+    reg_read(dev, RegFlipStatus, status);
+    $display("%s: %0d lines of the full set evicted by misses, flip status %h", name, evicted,
+             status);
+    if (evicted != Victims) fail($sformatf("%0d of %0d victims written back", evicted, Victims));
+    if (!status[0] || status[6:4] != 3'd2)
+      fail($sformatf("the victims left after the drain step (status %h)", status));
+
+    restore_home();
+    wait_flip(dev, status);
+    if (status[2:1] != 2'b01) fail($sformatf("flip ended with status %h", status));
+    else home.instance_owner_changed(dev, region, OwnerHome);
+    reg_read(dev, RegFlipCount, result.count);
+    if (home.hbm.write_faults.exists(line_of(failing)))
+      fail("the walk never wrote the failing line");
+    lost.push_back(line_of(failing));
+    home.lines_lost(dev, lost);
+    expected_written = Ways - Victims + dirty;
+    $display("%s: FLIP_COUNT %h, expected %0d written back and %0d invalidated", name,
+             result.count, expected_written, clean);
+    if (result.count[15:0] != 16'(expected_written) || result.count[31:16] != 16'(clean))
+      fail($sformatf(
+           "FLIP_COUNT %0d written back and %0d invalidated, expected %0d and %0d",
+           result.count[15:0],
+           result.count[31:16],
+           expected_written,
+           clean
+           ));
+    check_errors(dev, ErrHbmWrite, CauseHbmWrite, {line_of(failing), 6'b0},
+                 "walk with a failing write");
+
+    // the lines now belong to the home and read as written, or as memory held them when lost
+    foreach (full_set[w]) begin
+      data_t data;
+      cluster_read(dev, full_set[w], data);
+    end
+    begin
+      data_t data;
+      cluster_read(dev, failing, data);
+    end
+    while ((!read_done || misses_done < Victims) && waited++ < 5000) home.wait_cycles(1);
+    if (!read_done || misses_done < Victims) fail("the slow read or the misses never completed");
+    clear_all(dev);
+    wait_quiet();
+    home.print_stats();
+  endtask
+
+endclass
+
+// beats of one line that meet its failed miss while it is completed: the joined beats (five at
+// most) get SLVERR and come first among the reads and among the writes, and beats that come
+// after the failure start a new miss
+class chc_test_err_failed_miss extends chc_err_burst_test;
+
+  localparam int MaxJoined = 5;
+
+  typedef struct {
+    int handle;
+    bit write;
+    bit no_strobe;
+    data_t data;
+    strb_t strb;
+  } miss_beat_t;
+
+  miss_beat_t beats[$];
+  int unsigned windows[string];
+  int unsigned next_id;
+  int round_index;
+
+  function new(chc_home home);
+    super.new(home, "err_failed_miss");
+  endfunction
+
+  // a single-beat burst of the whole line; writes share one id, so they apply in AW order
+  function void send(line_t line, bit write, bit no_strobe);
+    miss_beat_t beat;
+    axi_ax_t ax;
+    data_t data[$];
+    strb_t strb[$];
+    bit slverr[$] = '{1'b0};
+    axi_id_t id = axi_id_t'(8 + next_id % 40);
+    if (write) id = no_strobe ? axi_id_t'(60) : axi_id_t'(50);
+    else next_id++;
+    ax = ax_of(id, {line, 6'b0}, 0, 6, 1);
+    beat.write = write;
+    beat.no_strobe = no_strobe;
+    beat.data = random_data();
+    beat.strb = no_strobe ? '0 : random_strb() | 1;
+    data.push_back(beat.data);
+    strb.push_back(beat.strb);
+    beat.handle = cluster.start_axi(dev, write, ax, 1'b0, data, strb, slverr);
+    beats.push_back(beat);
+  endfunction
+
+  function bit all_accepted();
+    foreach (beats[i]) begin
+      bit done;
+      realtime accepted;
+      axi_resp_e resp[$];
+      data_t rdata[$];
+      realtime times[$];
+      cluster.axi_result(beats[i].handle, done, accepted, resp, rdata, times);
+      if (accepted < 0) return 0;
+    end
+    return 1;
+  endfunction
+
+  // the time of the first SLVERR answer of the line, -1 before it
+  function realtime first_answer();
+    realtime first = -1;
+    foreach (beats[i]) begin
+      bit done;
+      realtime accepted;
+      axi_resp_e resp[$];
+      data_t rdata[$];
+      realtime times[$];
+      cluster.axi_result(beats[i].handle, done, accepted, resp, rdata, times);
+      if (resp.size() != 0 && resp[0] == RespSlvErr && (first < 0 || times[0] < first))
+        first = times[0];
+    end
+    return first;
+  endfunction
+
+  // the failing R beat taken, or the GO_ERR at rsp_valid_i
+  function realtime failed_at(longint from, bit go_err);
+    foreach (port_events[dev][i]) begin
+      err_port_event_t ev = port_events[dev][i];
+      if (ev.cycle < from) continue;
+      if (go_err && ev.kind == PortRsp && ev.op == int'(RspGoErr)) return ev.when;
+      if (!go_err && ev.kind == PortHbmReadErr && ev.err) return ev.when;
+    end
+    return -1;
+  endfunction
+
+  function realtime request_after(line_t line, realtime from);
+    if (from < 0) return -1;
+    foreach (port_events[dev][i])
+    if (port_events[dev][i].kind inside {PortHbmRead, PortLineRequest} &&
+          port_events[dev][i].line == line && port_events[dev][i].when > from)
+      return port_events[dev][i].when;
+    return -1;
+  endfunction
+
+  function int go_err_index();
+    foreach (home.link[dev].rsp_q[i]) if (home.link[dev].rsp_q[i].msg.op == RspGoErr) return i;
+    return -1;
+  endfunction
+
+  // source 0 and 1 fail the hbm read with SLVERR or DECERR, source 2 makes the home answer GO_ERR
+  task round(int early_reads, int early_writes, bit no_strobe_write, int racing,
+             bit hold_answers = 0, int source = 0);
+    bit go_err = source == 2;
+    line_t line = line_of(
+        region_addr(go_err ? home_region : local_region, 4096 + 97 * round_index)
+    );
+    longint start = home.cycle();
+    longint release_cycle;
+    data_t expected = home.mem_peek(line);
+    int left_reads = early_reads;
+    int left_writes = early_writes;
+    int waited = 0;
+    realtime failed;
+    realtime answered;
+    realtime requested;
+    int joined = 0;
+    bit early_okay = 0;
+    bit okay_seen[2];
+    int index = -1;
+    string what = $sformatf(
+        "round %0d (%s, %0d reads, %0d writes early, %0d racing%s)",
+        round_index,
+        go_err ? "GO_ERR" : source == 1 ? "DECERR" : "SLVERR",
+        early_reads,
+        early_writes,
+        racing,
+        hold_answers ? ", R and B held" : ""
+    );
+    beats.delete();
+    round_index++;
+
+    // beats that reach the cache long before the failure, in random order. The scoreboard
+    // takes SLVERR on a line only through the hbm error hook, so a GO_ERR line is announced there.
+    if (go_err) begin
+      home.refuse_line[line] = 1;
+      foreach (home.observers[i]) home.observers[i].hbm_error(dev, 1'b0, line);
+    end else begin
+      faults[line] = 1;
+      home.hbm.fail_next_read(line, source == 1 ? RespDecErr : RespSlvErr);
+      home.hbm.read_release[line] = Held;
+    end
+    while (left_reads + left_writes > 0) begin
+      bit write = left_reads == 0 || (left_writes > 0 && $urandom_range(1));
+      send(line, write, 1'b0);
+      if (write) left_writes--;
+      else left_reads--;
+      home.wait_cycles(1);
+    end
+    if (no_strobe_write) send(line, 1'b1, 1'b1);
+    while (!all_accepted() || (go_err ? index < 0 : !hbm_read_pending(
+        dev, line
+    ))) begin
+      if (waited++ > 2000) break;
+      home.wait_cycles(1);
+      if (go_err) begin
+        index = go_err_index();
+        if (index >= 0) home.link[dev].rsp_q[index].due = Held;
+      end
+    end
+    if (go_err && index < 0) fail($sformatf("%s: the home never answered GO_ERR", what));
+    home.wait_cycles(30);
+
+    // beats accepted around the cycle in which the failing R beat is taken; R and B can be held
+    // so that a new request for the line goes out before any answer of the failed miss
+    if (hold_answers) cluster.set_ready(dev, 0, 0);
+    release_cycle = home.cycle() + 12;
+    if (go_err) begin
+      index = go_err_index();
+      if (index >= 0) move_rsp(dev, index, release_cycle);
+      home.refuse_line.delete(line);
+    end else begin
+      home.hbm.read_release[line] = release_cycle;
+    end
+    wait_until(release_cycle - 6);
+    for (int i = 0; i < racing; i++) begin
+      send(line, $urandom_range(1), 1'b0);
+      home.wait_cycles(1);
+    end
+
+    // beats after an answer of the failed miss, and after a new request for the line
+    fork
+      begin
+        waited = 0;
+        while (first_answer() < 0 && waited++ < 2000) home.wait_cycles(1);
+        send(line, 1'b0, 1'b0);
+        home.wait_cycles(1);
+        send(line, 1'b1, 1'b0);
+      end
+      begin
+        int polls = 0;
+        while (request_after(
+            line, failed_at(start, go_err)
+        ) < 0 &&
+        polls++
+        < 2000)
+        home.wait_cycles(1);
+        send(line, 1'b0, 1'b0);
+        home.wait_cycles(1);
+        send(line, 1'b1, 1'b0);
+        polls = 0;
+        while (!all_accepted() && polls++ < 2000) home.wait_cycles(1);
+        cluster.set_ready(dev, 100, 100);
+      end
+    join
+    foreach (beats[i]) begin
+      bit done = 0;
+      int polls = 0;
+      while (!done &&
+      polls++
+      < 3000) begin
+        realtime accepted;
+        axi_resp_e resp[$];
+        data_t rdata[$];
+        realtime times[$];
+        cluster.axi_result(beats[i].handle, done, accepted, resp, rdata, times);
+        if (!done) home.wait_cycles(1);
+      end
+      if (!done) fail($sformatf("%s: beat %0d never completed", what, i));
+    end
+    if (!go_err) begin
+      home.hbm.read_release.delete(line);
+      fault_used({line, 6'b0});
+    end
+
+    failed = failed_at(start, go_err);
+    answered = first_answer();
+    requested = request_after(line, failed);
+    if (failed < 0) begin
+      fail($sformatf("%s: the failing R beat was never taken", what));
+      return;
+    end
+
+    // each beat in its window, and the order among the reads and among the writes
+    foreach (beats[i]) begin
+      bit done;
+      realtime accepted;
+      axi_resp_e resp[$];
+      data_t rdata[$];
+      realtime times[$];
+      string window;
+      bit slverr;
+      cluster.axi_result(beats[i].handle, done, accepted, resp, rdata, times);
+      if (resp.size() == 0) continue;
+      slverr = resp[0] == RespSlvErr;
+      if (resp[0] inside {RespExOkay, RespDecErr})
+        fail($sformatf("%s: beat %0d answered %s", what, i, resp[0].name()));
+      if (times[0] < failed) window = "answered before the failure";
+      else if (beats[i].no_strobe) window = "without strobes";
+      else if (answered >= 0 && accepted > answered) window = "after an answer of the failed miss";
+      else if (requested >= 0 && accepted > requested) window = "after a new request";
+      else if (accepted >= failed) window = "either, after the failure";
+      else window = "either, before the failure";
+      if (windows.exists(window)) windows[window]++;
+      else windows[window] = 1;
+      if (slverr && window inside {"answered before the failure", "without strobes",
+                                   "after an answer of the failed miss", "after a new request"})
+        fail($sformatf(
+             "%s: beat %0d (%s) joined the failed miss, window '%s'",
+             what,
+             i,
+             beats[i].write ? "write" : "read",
+             window
+             ));
+      if (beats[i].no_strobe) continue;
+      if (slverr) begin
+        joined++;
+        if (okay_seen[beats[i].write])
+          fail($sformatf(
+               "%s: %s beat %0d joined the failed miss after one that did not",
+               what,
+               beats[i].write ? "write" : "read",
+               i
+               ));
+      end else begin
+        okay_seen[beats[i].write] = 1;
+        if (accepted < failed) early_okay = 1;
+        if (beats[i].write) expected = chc_merge(expected, beats[i].data, beats[i].strb);
+      end
+    end
+    $display("%s: %s, %0d beats joined of %0d", name, what, joined, beats.size());
+    if (joined < 1 || joined > MaxJoined)
+      fail($sformatf("%s: %0d beats answered SLVERR by one failed miss", what, joined));
+    if (joined == MaxJoined && early_okay) windows["full list and one more"]++;
+
+    // the joined writes left nothing behind, the others applied in AW order
+    cluster_read_expect(dev, {line, 6'b0}, expected, {what, ", read back"});
+  endtask
+
+  task body();
+    string needed[$] = '{
+        "answered before the failure",
+        "after an answer of the failed miss",
+        "after a new request",
+        "either, after the failure",
+        "either, before the failure",
+        "full list and one more"
+    };
+    setup_regions(region_t'(150 + 5 * $urandom_range(60)));
+    windows["full list and one more"] = 0;
+
+    round(6, 0, 1'b1, 6);
+    round(3, 3, 1'b1, 6);
+    round(1, 0, 1'b1, 8);
+    round(0, 1, 1'b0, 8);
+    round(2, 1, 1'b1, 8);
+    round(4, 1, 1'b0, 6);
+    round(5, 2, 1'b0, 4);
+    round(1, 1, 1'b0, 10);
+    round(6, 0, 1'b0, 2, 1'b1);
+    round(1, 1, 1'b1, 6, 1'b1);
+    round(6, 0, 1'b1, 4, 1'b0, 2);
+    round(2, 2, 1'b1, 8, 1'b1, 2);
+    round(3, 3, 1'b0, 6, 1'b0, 1);
+    for (int i = 0; i < 6; i++)
+      round($urandom_range(4), $urandom_range(3), 1'($urandom_range(1)), 4 + $urandom_range(6),
+            1'($urandom_range(1)), $urandom_range(2));
+
+    foreach (windows[w]) $display("%s: %0d beats in window '%s'", name, windows[w], w);
+    foreach (needed[i])
+      if (!windows.exists(needed[i]) || windows[needed[i]] == 0)
+        fail($sformatf("window '%s' never reached", needed[i]));
+    restore_regions();
+    wait_quiet();
+    home.print_stats();
+  endtask
+
+endclass
+
 function automatic chc_home_test chc_err_test_create(string name, chc_home home);
   case (name)
     "err_first_cause": begin
@@ -1203,6 +2426,26 @@ function automatic chc_home_test chc_err_test_create(string name, chc_home home)
     end
     "err_apb_flip": begin
       chc_test_err_apb_flip t = new(home);
+      return t;
+    end
+    "err_addr": begin
+      chc_test_err_addr t = new(home);
+      return t;
+    end
+    "err_exclusive": begin
+      chc_test_err_exclusive t = new(home);
+      return t;
+    end
+    "err_write_beats": begin
+      chc_test_err_write_beats t = new(home);
+      return t;
+    end
+    "err_flip_count": begin
+      chc_test_err_flip_count t = new(home);
+      return t;
+    end
+    "err_failed_miss": begin
+      chc_test_err_failed_miss t = new(home);
       return t;
     end
     default: return null;
