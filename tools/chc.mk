@@ -46,3 +46,31 @@ PNR_RUN = mkdir -p $(call PNR_RESULTS,$(1)) && \
   $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) CHC_ROOT=$(CURDIR) \
     WORK_HOME=$(1) OPENROAD_EXE=$$(command -v laypnr) SYNTH_NETLIST_FILES=$(2) \
     -o $(call PNR_RESULTS,$(1))/1_2_yosys.v -o $(call PNR_RESULTS,$(1))/1_2_yosys.sdc $(3)
+
+# equivalence with the RTL. Every check reads its inputs from in/ below its working folder $(1).
+# The flat netlist is synthesized with its inner stages, which guide the check, and the netlist
+# of the units keeps each of EQC_UNITS as a module of its own.
+EQC_VERSION_CMD := eqcheck --version
+EQC_SYNTH_FLAT = $(call SYNTH_RUN,$(1)/in) -stages $(1)/in/stages
+EQC_SYNTH_UNITS = $(call SYNTH_RUN,$(1)/in) $(addprefix -keep ,$(EQC_UNITS))
+EQC_REF = gatesyn ref --top $(SYNTH_TOP) $(addprefix -G,$(SYNTH_PARAMS)) -Irtl \
+  $(addprefix --lib ,$(SYNTH_LIBS)) --threads $(JOBS) \
+  -o $(1)/in/ref.v --findings $(1)/in/ref.v.findings $(RTL_FILES)
+
+# tap, fill and decap cells of a layout have no function and are left out
+EQC_OPTIONS = --dir $(1) --top $(SYNTH_TOP) --sdc $(SYNTH_SDC) $(addprefix --lib ,$(SYNTH_LIBS)) \
+  --ignore 'TAPCELL_*' --ignore 'FILLER*' --ignore 'DECAP*' \
+  --threads $(JOBS) --budget $(EQC_BUDGET) --budget-rss $(EQC_RSS)
+
+# $(2) names the check, $(3) is its netlist below $(1)
+EQC_RUN_FLAT = python3 tools/equivalence.py $(EQC_OPTIONS) --name $(2) --netlist $(3) \
+  --ref in/ref.v --stages in/stages
+
+# each unit against its RTL, then the top with the units as black boxes
+EQC_RUN_UNITS = python3 tools/equivalence.py $(EQC_OPTIONS) --name units --netlist in/chc_dcc.v \
+  $(addprefix --unit ,$(EQC_UNITS)) $(addprefix --parameter ,$(EQC_PARAMS)) --include rtl \
+  $(RTL_FILES)
+
+# $(1) is a layout database, $(2) the netlist written from it
+EQC_LAYOUT_NETLIST = LAYOUT_DB=$(1) LAYOUT_NETLIST=$(2) \
+  laypnr -exit -no_init -no_splash -threads 1 tools/layout_netlist.tcl

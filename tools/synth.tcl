@@ -1,5 +1,5 @@
-set settings [dict create -threads 1 -reset {}]
-set repeated {-lib -lef -param -include -dont_use}
+set settings [dict create -threads 1 -reset {} -stages {}]
+set repeated {-lib -lef -param -include -dont_use -keep}
 foreach name $repeated {
   dict set settings $name {}
 }
@@ -17,7 +17,7 @@ while {[llength $argv] > 0} {
   set argv [lassign $argv value]
   if {$word in $repeated} {
     dict lappend settings $word $value
-  } elseif {$word in {-top -out -sdc -rc -threads -reset}} {
+  } elseif {$word in {-top -out -sdc -rc -threads -reset -stages}} {
     dict set settings $word $value
   } else {
     error "synth.tcl: unknown option $word"
@@ -62,6 +62,11 @@ foreach param [dict get $settings -param] {
 }
 read_rtl {*}$rtl_options {*}$rtl_files
 
+# units kept whole, with the ports of the text, so that each can be checked on its own
+if {[llength [dict get $settings -keep]] > 0} {
+  set_keep_hierarchy -ports {*}[dict get $settings -keep]
+}
+
 # keep each register in its written polarity so that equivalence checks
 # can pair registers
 set_design_rules -same_polarity
@@ -72,7 +77,12 @@ set_thread_count [dict get $settings -threads]
 
 read_sdc [dict get $settings -sdc]
 
-synthesize
+# the inner stages guide the equivalence checker and leave the netlist as it is
+if {[dict get $settings -stages] ne ""} {
+  synthesize -stages [dict get $settings -stages]
+} else {
+  synthesize
+}
 
 write_netlist [file join $out ${top}.v]
 
