@@ -143,3 +143,48 @@ pnr: $(BUILD)/pnr/synth/chc_dcc.v
 	python3 syn/pnr/check_layout.py --flow $(PNR_DIR)/flow --design asap7/$(PNR_NICKNAME)/base \
 	  --stage $(PNR_STAGE) || status=1; \
 	exit $$status
+
+# equivalence of the Sets=16 instance with the RTL, run outside CI. Without NETLIST the netlist
+# that keeps the units is checked unit by unit. NETLIST names a flat netlist of the same instance,
+# such as the layout's, or a layout database (.odb) from which the router writes one.
+EQC_DIR = $(abspath $(BUILD))/eqcheck
+EQC_PARAMS := Sets=16
+EQC_UNITS := chc_port chc_bank chc_mshr chc_wbt chc_snoop chc_link chc_own
+EQC_BUDGET ?= 1800
+EQC_RSS ?= 10
+NETLIST ?=
+
+$(BUILD)/eqcheck/flat/in/chc_dcc.v $(BUILD)/eqcheck/units/in/chc_dcc.v: SYNTH_PARAMS := $(EQC_PARAMS)
+$(BUILD)/eqcheck/flat/in/chc_dcc.v $(BUILD)/eqcheck/units/in/chc_dcc.v: SYNTH_MACROS := $(PNR_MACROS)
+
+$(BUILD)/eqcheck/flat/in/chc_dcc.v: $(RTL_FILES) $(SYNTH_SDC) | $(BUILD)
+	@mkdir -p $(BUILD)/eqcheck/flat/in
+	@$(call EQC_SYNTH_FLAT,$(BUILD)/eqcheck/flat) > $(BUILD)/eqcheck/flat/synth.log 2>&1 || \
+	  { tail -40 $(BUILD)/eqcheck/flat/synth.log; echo "eqcheck: synthesis failed"; exit 1; }
+	@$(call SYNTH_CHECK,$(BUILD)/eqcheck/flat/in)
+	@$(call EQC_REF,$(BUILD)/eqcheck/flat) > $(BUILD)/eqcheck/flat/ref.log 2>&1 || \
+	  { tail -40 $(BUILD)/eqcheck/flat/ref.log; echo "eqcheck: no reference"; exit 1; }
+
+$(BUILD)/eqcheck/units/in/chc_dcc.v: $(RTL_FILES) $(SYNTH_SDC) | $(BUILD)
+	@mkdir -p $(BUILD)/eqcheck/units/in
+	@$(call EQC_SYNTH_UNITS,$(BUILD)/eqcheck/units) > $(BUILD)/eqcheck/units/synth.log 2>&1 || \
+	  { tail -40 $(BUILD)/eqcheck/units/synth.log; echo "eqcheck: synthesis failed"; exit 1; }
+	@$(call SYNTH_CHECK,$(BUILD)/eqcheck/units/in)
+
+.PHONY: eqcheck
+ifeq ($(NETLIST),)
+eqcheck: $(BUILD)/eqcheck/units/in/chc_dcc.v
+	@$(call EQC_RUN_UNITS,$(EQC_DIR)/units)
+else
+eqcheck: $(BUILD)/eqcheck/flat/in/chc_dcc.v
+	@set -e; \
+	test -f "$(NETLIST)" || { echo "eqcheck: $(NETLIST) is missing"; exit 1; }; \
+	rm -f $(EQC_DIR)/flat/in/layout.v; \
+	case "$(NETLIST)" in \
+	  *.odb) $(call EQC_LAYOUT_NETLIST,$(abspath $(NETLIST)),$(EQC_DIR)/flat/in/layout.v) \
+	           > $(EQC_DIR)/flat/layout_netlist.log 2>&1 || \
+	         { tail -20 $(EQC_DIR)/flat/layout_netlist.log; echo "eqcheck: no netlist from $(NETLIST)"; exit 1; } ;; \
+	  *) cp "$(NETLIST)" $(EQC_DIR)/flat/in/layout.v ;; \
+	esac; \
+	$(call EQC_RUN_FLAT,$(EQC_DIR)/flat,layout,in/layout.v)
+endif
