@@ -260,7 +260,7 @@ def check_units(args, folder):
         (folder / netlist).write_text("".join(modules[unit]))
         reference = write_reference(args, folder, module, parameters, [],
                                     str(inputs / f"{box}.ref.v"))
-        label = f"{module} {' '.join(parameters)}, netlist module {unit}".strip()
+        label = " ".join([module] + parameters) + f", netlist module {unit}"
         jobs.append((box, label, modules[unit], reference, netlist, (module, unit), None))
 
     # the top keeps the units as black boxes, named as in the reference
