@@ -3,18 +3,47 @@
 
 set clk_period 3000
 
+# insertion delay of the clock tree at the slow corner, and how much shorter
+# the same tree is at the fast corner, both read off the previous layout
+set tree_insertion 600
+set tree_fast_gain 220
+
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
-# port budgets
-set input_max [expr {0.2 * $clk_period}]
-set input_min 50
-set output_max [expr {0.2 * $clk_period}]
-set output_min 0
+# the neighbouring logic runs on the same clock through a tree like ours.
+# its latency is given as source latency, because plain latency on a virtual
+# clock is dropped once the tree is built
+create_clock -name clk_port -period $clk_period
+set_clock_latency -source $tree_insertion [get_clocks clk_port]
 
-set_input_delay -clock clk -max $input_max [all_inputs -no_clocks]
-set_input_delay -clock clk -min $input_min [all_inputs -no_clocks]
-set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+# until the tree exists, clk is taken to arrive as late as the tree will
+# deliver it, so that synthesis and placement see the port budgets of the
+# routed block. propagated clocks ignore this value
+set_clock_latency $tree_insertion [get_clocks clk]
+
+# port budgets
+set ports_in [all_inputs -no_clocks]
+set ports_out [all_outputs]
+
+# the neighbour may use a fifth of the period before and after the block
+set input_max [expr {0.2 * $clk_period}]
+set output_max [expr {0.2 * $clk_period}]
+
+# the neighbour launches from a register, so its clock-to-output delay and
+# wire hold the data at least 100 ps. this covers the skew between its tree
+# and ours and the hold time of our registers
+set input_min 100
+
+# the outputs are checked for hold against the slow corner's tree latency. at
+# the fast corner the neighbour's tree is shorter by tree_fast_gain as ours
+# is, so that much is given back, less 20 ps for the hold time of the
+# neighbour's register and the skew between the trees
+set output_min [expr {$tree_fast_gain - 20}]
+
+set_input_delay -clock clk_port -max $input_max $ports_in
+set_input_delay -clock clk_port -min $input_min $ports_in
+set_output_delay -clock clk_port -max $output_max $ports_out
+set_output_delay -clock clk_port -min $output_min $ports_out
 
 # rst_ni is released by a reset synchronizer on clk_i outside the block, and its
 # input delays above hold for that release. the net is unbuffered until
@@ -24,8 +53,8 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 set_false_path -from [get_ports rst_ni]
 
 # path groups
-set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_ni]]
+set data_inputs [delete_from_list $ports_in [get_ports rst_ni]]
 group_path -name in2reg -from $data_inputs -to [all_registers]
-group_path -name reg2out -from [all_registers] -to [all_outputs]
+group_path -name reg2out -from [all_registers] -to $ports_out
 group_path -name reg2reg -from [all_registers] -to [all_registers]
-group_path -name in2out -from $data_inputs -to [all_outputs]
+group_path -name in2out -from $data_inputs -to $ports_out

@@ -17,13 +17,22 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan
-export CORE_UTILIZATION ?= 45
+export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY ?= 0.60
 
-export NUM_CORES ?= 6
+# every signal pin of the register-file macros sits on M4 at one side edge,
+# 0.144 um apart and with the supply rails of the macro 0.048 um inside. each
+# pin needs its own stub and via beside the macro, so the macros keep 8 um
+# of room left and right. above and below they have no pins
+export MACRO_PLACE_HALO = 8 2
+
+# the 4,328 ports crowd the edge next to their logic, and the router could
+# not reach pins two tracks apart there, so they are kept four tracks apart
+export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
+
+export NUM_CORES ?= 5
 
 # slack of each corner after global route and at the end
 export POST_GLOBAL_ROUTE_TCL = $(CHC_ROOT)/syn/pnr/grt_hook.tcl
@@ -31,7 +40,3 @@ export POST_FINAL_REPORT_TCL = $(CHC_ROOT)/syn/pnr/finish_hook.tcl
 
 # recovery and removal checks of the buffered reset
 export PRE_CTS_TCL = $(CHC_ROOT)/syn/pnr/reset_timing.tcl
-
-# the hold repair after global route adds about 4,000 buffers to crowded rows, and the rerouting
-# that follows fails on congestion, so global route keeps the placement of clock tree synthesis
-export SKIP_INCREMENTAL_REPAIR = 1
