@@ -10,6 +10,9 @@ CHECKS = ("setup", "hold")
 NUMBER = r"-?\d+(?:\.\d+)?"
 SLACK = re.compile(rf"^(\S+) (setup|hold) wns ({NUMBER}) tns ({NUMBER})$")
 UNROUTED = re.compile(r"^unrouted (\d+)$")
+MACROS = re.compile(r"^macros (\d+) placed (\d+)$")
+CELLS = re.compile(r"^cells (\d+)$")
+DIE = re.compile(rf"^die ({NUMBER}) ({NUMBER})$")
 CONGESTION_TOTAL = re.compile(r"^Total\s+\d+\s+\d+\s+[\d.]+%\s+\d+\s*/\s*\d+\s*/\s*(\d+)$")
 STAGES = ("grt", "finish")
 
@@ -29,7 +32,7 @@ def read_lines(path):
 
 def read_corners(path):
     slacks = {}
-    unrouted = None
+    layout = {}
     for line in read_lines(path):
         match = SLACK.match(line)
         if match:
@@ -38,13 +41,25 @@ def read_corners(path):
             continue
         match = UNROUTED.match(line)
         if match:
-            unrouted = int(match.group(1))
+            layout["unrouted"] = int(match.group(1))
+            continue
+        match = MACROS.match(line)
+        if match:
+            layout["macros"] = (int(match.group(1)), int(match.group(2)))
+            continue
+        match = CELLS.match(line)
+        if match:
+            layout["cells"] = int(match.group(1))
+            continue
+        match = DIE.match(line)
+        if match:
+            layout["die"] = (float(match.group(1)), float(match.group(2)))
             continue
         raise ReportError(f"{path.name}: cannot parse '{line}'")
     missing = [f"{c} {k}" for c in CORNERS for k in CHECKS if (c, k) not in slacks]
     if missing:
         raise ReportError(f"{path.name}: no slack for {', '.join(missing)}")
-    return slacks, unrouted
+    return slacks, layout
 
 
 def read_metric(path, key):
@@ -82,12 +97,15 @@ def check_slacks(label, slacks, problems, binding):
 def check(flow, design, stage, problems):
     logs = flow / "logs" / design
     reports = flow / "reports" / design
+    results = flow / "results" / design
 
     slacks, _ = read_corners(reports / "5_global_route_corners.rpt")
     # at the final stage the slack after global route is only for comparison
     check_slacks("global route", slacks, problems, stage == "grt")
     overflow = read_overflow(logs / "5_1_grt.log")
     print(f"pnr: global route overflow {overflow} tracks")
+    if stage == "grt" and overflow != 0:
+        problems.append(f"global route overflow of {overflow} tracks")
 
     if stage == "grt":
         problems.append("detailed route, DRC and the final timing were not run (stage grt)")
@@ -97,13 +115,25 @@ def check(flow, design, stage, problems):
     print(f"pnr: router DRC violations {drc}")
     if drc != 0:
         problems.append(f"{drc} router DRC violations")
-    slacks, unrouted = read_corners(reports / "6_finish_corners.rpt")
-    if unrouted is None:
-        raise ReportError("6_finish_corners.rpt: no unrouted count")
-    print(f"pnr: unrouted nets {unrouted}")
-    if unrouted != 0:
-        problems.append(f"{unrouted} unrouted nets")
+    slacks, layout = read_corners(reports / "6_finish_corners.rpt")
+    for key in ("unrouted", "macros", "cells", "die"):
+        if key not in layout:
+            raise ReportError(f"6_finish_corners.rpt: no {key} line")
+    print(f"pnr: unrouted nets {layout['unrouted']}")
+    if layout["unrouted"] != 0:
+        problems.append(f"{layout['unrouted']} unrouted nets")
+    macros, placed = layout["macros"]
+    print(f"pnr: macros {macros}, placed {placed}")
+    if macros == 0 or placed != macros:
+        problems.append(f"{placed} of {macros} macros placed")
+    print(f"pnr: cells {layout['cells']}, die {layout['die'][0]:.1f} x {layout['die'][1]:.1f} um")
     check_slacks("final", slacks, problems, True)
+
+    gds = results / "6_final.gds"
+    if not gds.is_file() or gds.stat().st_size == 0:
+        problems.append("6_final.gds: missing or empty")
+    else:
+        print(f"pnr: GDS {gds.stat().st_size} bytes")
 
 
 def main():

@@ -22,6 +22,31 @@ proc report_corners {stage {count_unrouted 0}} {
       }
     }
     puts $report "unrouted $unrouted"
+
+    # placed macros, cells other than fill, taps and end caps, and the die
+    set block [ord::get_db_block]
+    set macros 0
+    set placed 0
+    set cells 0
+    foreach inst [$block getInsts] {
+      set type [[$inst getMaster] getType]
+      if {![string match {CORE_SPACER*} $type] && ![string match {*TAP*} $type] &&
+          ![string match {ENDCAP*} $type]} {
+        incr cells
+      }
+      if {[[$inst getMaster] isBlock]} {
+        incr macros
+        if {[$inst getPlacementStatus] in {PLACED LOCKED FIRM COVER}} {
+          incr placed
+        }
+      }
+    }
+    puts $report "macros $macros placed $placed"
+    puts $report "cells $cells"
+    set die [$block getDieArea]
+    set unit [$block getDbUnitsPerMicron]
+    puts $report [format "die %.3f %.3f" \
+      [expr {double([$die dx]) / $unit}] [expr {double([$die dy]) / $unit}]]
   }
   close $report
 }
