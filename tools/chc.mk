@@ -46,3 +46,19 @@ PNR_RUN = mkdir -p $(call PNR_RESULTS,$(1)) && \
   $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) CHC_ROOT=$(CURDIR) \
     WORK_HOME=$(1) OPENROAD_EXE=$$(command -v laypnr) SYNTH_NETLIST_FILES=$(2) \
     -o $(call PNR_RESULTS,$(1))/1_2_yosys.v -o $(call PNR_RESULTS,$(1))/1_2_yosys.sdc $(3)
+
+# drops the flow's results from stage PNR_FROM on, and keeps the netlist
+PNR_STAGES := floorplan place cts route finish
+PNR_FROM ?= route
+.PHONY: pnr-clean
+pnr-clean:
+	@case " $(PNR_STAGES) " in *" $(PNR_FROM) "*) ;; \
+	  *) echo "pnr-clean: PNR_FROM is one of $(PNR_STAGES)"; exit 1;; esac; \
+	later=0; \
+	for stage in $(PNR_STAGES); do \
+	  if [ $$stage = $(PNR_FROM) ]; then later=1; fi; \
+	  if [ $$later = 1 ]; then \
+	    $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) \
+	      CHC_ROOT=$(CURDIR) WORK_HOME=$(PNR_DIR)/flow clean_$$stage || exit 1; \
+	  fi; \
+	done
