@@ -34,6 +34,17 @@ export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
 
 export NUM_CORES ?= 5
 
+# the supply rails of the 128x64 register files start 0.024 um inside the row
+# of signal pins, and 78 of the 210 pins sit beside a rail. a via dropped
+# onto such a pin sticks out of it towards the rail, so vias on M4 must stay
+# inside their pins, and the macro pins are entered along M4 from outside
+export VIA_IN_PIN_MIN_LAYER = M4
+export VIA_IN_PIN_MAX_LAYER = M4
+
+# repair after global route leaves 10 ps of hold slack, because the final
+# extraction shifts the shortest paths by a few ps and no repair follows it
+export HOLD_SLACK_MARGIN = 10
+
 # slack of each corner after global route and at the end
 export POST_GLOBAL_ROUTE_TCL = $(CHC_ROOT)/syn/pnr/grt_hook.tcl
 export POST_FINAL_REPORT_TCL = $(CHC_ROOT)/syn/pnr/finish_hook.tcl
