@@ -34,12 +34,8 @@ export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
 
 export NUM_CORES ?= 5
 
-# the supply rails of the 128x64 register files start 0.024 um inside the row
-# of signal pins, and 78 of the 210 pins sit beside a rail. a via dropped
-# onto such a pin sticks out of it towards the rail, so vias on M4 must stay
-# inside their pins, and the macro pins are entered along M4 from outside
-export VIA_IN_PIN_MIN_LAYER = M4
-export VIA_IN_PIN_MAX_LAYER = M4
+# pins of the 128x64 register files are moved onto column offsets that route clean
+export POST_MACRO_PLACE_TCL = $(CHC_ROOT)/syn/pnr/macro_snap.tcl
 
 # repair after global route leaves 10 ps of hold slack, because the final
 # extraction shifts the shortest paths by a few ps and no repair follows it
