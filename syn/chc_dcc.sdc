@@ -3,10 +3,10 @@
 
 set clk_period 3000
 
-# insertion delay of the clock tree at the slow corner, and how much shorter
-# the same tree is at the fast corner, both read off the previous layout
+# insertion delay of the clock tree at the slow and the fast corner, read off
+# the routed layout
 set tree_insertion 600
-set tree_fast_gain 220
+set tree_insertion_fast 340
 
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
@@ -35,10 +35,10 @@ set output_max [expr {0.2 * $clk_period}]
 set input_min 100
 
 # the outputs are checked for hold against the slow corner's tree latency. at
-# the fast corner the neighbour's tree is shorter by tree_fast_gain as ours
-# is, so that much is given back, less 20 ps for the hold time of the
+# the fast corner the neighbour's tree is shorter by the same amount as ours,
+# so that difference is given back, less 20 ps for the hold time of the
 # neighbour's register and the skew between the trees
-set output_min [expr {$tree_fast_gain - 20}]
+set output_min [expr {$tree_insertion - $tree_insertion_fast - 20}]
 
 set_input_delay -clock clk_port -max $input_max $ports_in
 set_input_delay -clock clk_port -min $input_min $ports_in
