@@ -48,7 +48,7 @@ PNR_RUN = mkdir -p $(call PNR_RESULTS,$(1)) && \
     -o $(call PNR_RESULTS,$(1))/1_2_yosys.v -o $(call PNR_RESULTS,$(1))/1_2_yosys.sdc $(3)
 
 # drops the flow's results from stage PNR_FROM on, and keeps the netlist
-PNR_STAGES := floorplan place cts route finish
+PNR_STAGES := synth floorplan place cts route finish
 PNR_FROM ?= route
 .PHONY: pnr-clean
 pnr-clean:
