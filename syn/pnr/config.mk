@@ -23,9 +23,9 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
 # every signal pin of the register-file macros sits on M4 at one side edge,
-# 0.144 um apart and with the supply rails of the macro 0.048 um inside. each
-# pin needs its own stub and via beside the macro, so the macros keep 8 um
-# of room left and right. above and below they have no pins
+# 0.144 um apart, with the supply rails of the macro 0.048 to 0.096 um inside.
+# each pin needs its own stub and via beside the macro, so the macros keep
+# 8 um of room left and right. above and below they have no pins
 export MACRO_PLACE_HALO = 8 2
 
 # the 4,328 ports crowd the edge next to their logic, and the router could
