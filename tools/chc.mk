@@ -79,3 +79,19 @@ EQC_RUN_UNITS = python3 tools/equivalence.py $(EQC_OPTIONS) --name units --netli
 # $(1) is a layout database, $(2) the netlist written from it
 EQC_LAYOUT_NETLIST = LAYOUT_DB=$(1) LAYOUT_NETLIST=$(2) \
   laypnr -exit -no_init -no_splash -threads 1 tools/layout_netlist.tcl
+
+# drops the flow's results from stage PNR_FROM on, and keeps the netlist
+PNR_STAGES := synth floorplan place cts route finish
+PNR_FROM ?= route
+.PHONY: pnr-clean
+pnr-clean:
+	@case " $(PNR_STAGES) " in *" $(PNR_FROM) "*) ;; \
+	  *) echo "pnr-clean: PNR_FROM is one of $(PNR_STAGES)"; exit 1;; esac; \
+	later=0; \
+	for stage in $(PNR_STAGES); do \
+	  if [ $$stage = $(PNR_FROM) ]; then later=1; fi; \
+	  if [ $$later = 1 ]; then \
+	    $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) \
+	      CHC_ROOT=$(CURDIR) WORK_HOME=$(PNR_DIR)/flow clean_$$stage || exit 1; \
+	  fi; \
+	done
