@@ -43,6 +43,9 @@ def read_clocks(path):
     for line in path.read_text().splitlines():
         if line.lstrip().startswith("#") or "create_clock" not in line:
             continue
+        # a virtual clock has no port and no register of the design
+        if "get_ports" not in line and "[" not in line:
+            continue
         match = CLOCK_PORT.search(line)
         if not match:
             raise CheckError(f"{path}: cannot read the clock port of '{line.strip()}'")
