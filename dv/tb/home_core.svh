@@ -42,6 +42,25 @@ class chc_home;
   int reset_request[Devices];
   int reset_hold[Devices];
 
+  // a reset armed by a test, timed from a snoop of one line to another device
+  typedef enum int {
+    AtSnoopSent,
+    AtResponseDriven,
+    AtResponseSampled,
+    AtResponseTaken
+  } reset_point_e;
+  bit reset_armed;
+  reset_point_e reset_point;
+  line_t reset_line;
+  int reset_target;
+  int reset_delay;
+  int reset_cycles;
+  longint reset_due = -1;
+  longint reset_fired_at = -1;
+
+  // snoops that a discarded request still had open when its link fell, by line
+  int unsigned open_at_abort[line_t];
+
   // answers held back, and lines refused, for the race tests
   bit hold_grants[Devices];
   bit hold_wbacks[Devices];
@@ -227,6 +246,21 @@ class chc_home;
   function void step();
     longint now = cycle_count;
 
+    if (reset_armed && reset_point == AtResponseDriven && response_driven()) begin
+      reset_armed = 0;
+      reset_due   = now;
+    end
+    if (reset_armed && reset_point == AtResponseTaken && response_due(now)) begin
+      reset_armed = 0;
+      reset_due   = now;
+    end
+    if (reset_due >= 0 && reset_due <= now) begin
+      reset_request[reset_target] = reset_cycles;
+      reset_due = -1;
+      reset_fired_at = now;
+      count("armed_reset");
+    end
+
     // resets held by the testbench, asserted here so that nothing is driven into them
     foreach (vif[dev]) begin
       if (reset_hold[dev] > 0) begin
@@ -304,10 +338,10 @@ class chc_home;
     endcase
   endfunction
 
+  // a request discarded at a reset may still collect its snoops when the device asks again
   function bit line_request_pending(int dev, line_t line);
-    if (active.exists(
-            line
-        ) && active[line].agent == dev && active[line].kind inside {TxRdShared, TxRdOwn})
+    chc_home_txn txn = active.exists(line) ? active[line] : null;
+    if (txn != null && txn.agent == dev && !txn.aborted && txn.kind inside {TxRdShared, TxRdOwn})
       return 1;
     if (waiting.exists(line)) begin
       for (int i = 0; i < waiting[line].size(); i++) begin
@@ -357,10 +391,12 @@ class chc_home;
     bit sharer = entry.sharers[dev];
 
     count({"srsp_", op.name()});
+    if (snoop.txn.aborted) count("aborted_srsp");
     if (has_data) begin
       if (owner) begin
         mem.write(snoop.line, data);
         count("snoop_data");
+        if (snoop.txn.aborted) count("aborted_snoop_data");
       end else begin
         report_error($sformatf(
                      "device %0d: snoop data for line %h that it does not own", dev, snoop.line));
@@ -542,6 +578,7 @@ class chc_home;
     int dev = txn.agent;
     logic [Agents-1:0] others;
 
+    if (txn.aborted) count("aborted_done");
     case (txn.kind)
       TxRdShared: begin
         if (!txn.aborted) begin
@@ -901,7 +938,14 @@ class chc_home;
       if (kept.size() == 0) waiting.delete(lines[i]);
       else waiting[lines[i]] = kept;
     end
-    foreach (active[line]) if (active[line].from_device(dev)) active[line].aborted = 1;
+    // an active request keeps collecting the snoops it sent, but is never answered
+    foreach (active[line]) begin
+      if (!active[line].from_device(dev)) continue;
+      active[line].aborted = 1;
+      open_at_abort[line]  = active[line].pending;
+      count("aborted");
+      if (active[line].pending != 0) count("aborted_open");
+    end
 
     lines.delete();
     foreach (dir[line]) lines.push_back(line);
@@ -921,7 +965,13 @@ class chc_home;
     link[dev].snoops.delete();
     foreach (answered[i]) begin
       count("snoop_dropped");
-      snoop_done(answered[i], SrspRspI, 1'b0, '0);
+      if (answered[i].txn == null) begin
+        answered[i].answered = 1;
+        answered[i].answer   = SrspRspI;
+        answered[i].has_data = 0;
+      end else begin
+        snoop_done(answered[i], SrspRspI, 1'b0, '0);
+      end
     end
 
     foreach (region_owner[r]) begin
@@ -941,6 +991,57 @@ class chc_home;
     held_wbacks[dev].delete();
     link[dev].clear();
     hbm.port_reset(dev);
+  endfunction
+
+  // reset timed from a snoop
+
+  function void arm_reset(int target, line_t line, reset_point_e point, int delay, int cycles);
+    reset_armed = 1;
+    reset_point = point;
+    reset_line = line;
+    reset_target = target;
+    reset_delay = delay;
+    reset_cycles = cycles < 1 ? 1 : cycles;
+    reset_due = -1;
+    reset_fired_at = -1;
+  endfunction
+
+  function bit reset_fired();
+    return !reset_armed && reset_due < 0 && reset_fired_at >= 0;
+  endfunction
+
+  // called by the links for every snoop sent and every snoop response sampled
+  function void snoop_event(int dev, line_t line, bit response, longint now);
+    if (!reset_armed || dev == reset_target || line != reset_line) return;
+    if (reset_point == AtSnoopSent && !response || reset_point == AtResponseSampled && response)
+    begin
+      reset_armed = 0;
+      reset_due   = now + reset_delay;
+    end
+  endfunction
+
+  // the outputs have settled at the falling edge, so this is the response of the coming edge
+  function bit response_driven();
+    foreach (link[dev]) begin
+      if (dev == reset_target || !link[dev].active || vif[dev].srsp_valid !== 1'b1) continue;
+      if (snoop_of_line(dev, vif[dev].srsp_msg.tag)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit response_due(longint now);
+    foreach (link[dev]) begin
+      if (dev == reset_target) continue;
+      foreach (link[dev].in_q[i]) begin
+        if (link[dev].in_q[i].due > now) break;
+        if (!link[dev].in_q[i].is_req && snoop_of_line(dev, link[dev].in_q[i].srsp.tag)) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function bit snoop_of_line(int dev, snp_tag_t tag);
+    return link[dev].snoops.exists(int'(tag)) && link[dev].snoops[int'(tag)].line == reset_line;
   endfunction
 
   // instance reset, asserted and released on falling edges

@@ -231,6 +231,8 @@ class chc_home_link;
       if (snoops.exists(int'(vif.srsp_msg.tag)) && snoops[int'(vif.srsp_msg.tag)].t_sent > 0) begin
         home.record_snoop_latency(dev, cycle - snoops[int'(vif.srsp_msg.tag)].t_sent);
       end
+      if (snoops.exists(int'(vif.srsp_msg.tag)))
+        home.snoop_event(dev, snoops[int'(vif.srsp_msg.tag)].line, 1'b1, cycle);
       trace(cycle, $sformatf(
             "SRSP %s tag %0d%s",
             vif.srsp_msg.op.name(),
@@ -253,6 +255,7 @@ class chc_home_link;
 
   // falling edge: drive the next cycle
   function void drive(longint cycle);
+    line_t sent_line;
     vif.rsp_valid = 1'b0;
     vif.fdat_valid = 1'b0;
     vif.snp_valid = 1'b0;
@@ -304,6 +307,8 @@ class chc_home_link;
       snp_credits--;
       sent_snp++;
       if (snoops.exists(int'(snp_q[0].msg.tag))) snoops[int'(snp_q[0].msg.tag)].t_sent = cycle + 1;
+      sent_line = snp_q[0].msg.addr;
+      home.snoop_event(dev, sent_line, 1'b0, cycle);
       void'(snp_q.pop_front());
     end
 
