@@ -16,6 +16,7 @@ package chc_home_pkg;
   `include "home_tests.svh"
   `include "home_race_tests.svh"
   `include "home_own_tests.svh"
+  `include "home_reset_tests.svh"
 
   // checkers report through the home when there is one
   function automatic void tb_error(string msg);

@@ -925,6 +925,10 @@ task chc_home::run_home_test(string name, output bit handled);
     test = chc_own_test_create(name, this);
     handled = test != null;
   end
+  if (!handled) begin
+    test = chc_reset_test_create(name, this);
+    handled = test != null;
+  end
   if (!handled) return;
   if (cluster == null) begin
     report_error($sformatf("%s: no cluster traffic given to the home", name));
