@@ -52,7 +52,7 @@ Findings
      - An S1 operation whose set equals that of S2 is held one cycle and takes the row from the
        write register.
      - Bank unit runs ``bank.same_set``. ``make synth`` times the full-size instance, whose written
-       netlist meets 3.0 ns on every register-to-register path (worst slack +118.3 ps, +94.2 ps by
+       netlist meets 3.0 ns on every register-to-register path (worst slack +61.4 ps, +8.3 ps by
        the estimate after repair).
    * - DR-4
      - A fill answering five reads in bank 0 reaches S4 while hits from banks 1 to 3 reach S4 in

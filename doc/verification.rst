@@ -245,5 +245,4 @@ Both checks were shown to fail on planted faults in copies of the netlist, each 
      - Test failed, 4,016 wrong reads reported by the scoreboard
 
 The runs do not cover timing. Cell delays and timing checks are off, no SDF is read, and the
-routed netlist is not simulated because layout does not finish. Only the ``Sets=16`` netlist is
-simulated.
+routed netlist is not simulated. Only the ``Sets=16`` netlist is simulated.

@@ -7,6 +7,9 @@ data until the home acknowledges it, so dirty evictions and fills stream without
 Regions of the device's own HBM can be owned by one instance, which then reaches them through an
 AXI4 master without host messages.
 
+This is release 1.0 of the block. Its layout is done at 64 KiB per instance (`Sets=16`), and the
+full-size instance (`Sets=256`) is synthesized and timed.
+
 ```
                  cluster AXI4 slave (512-bit data, 48-bit address, 6-bit ID)
                                      |
@@ -70,6 +73,8 @@ checking that the tools are installed.
 | `make model` | the two Murphi models with rumur, outside CI |
 | `make synth` | synthesis and timing of one full-size instance, outside CI |
 | `make pnr` | synthesis of one instance at `Sets=16` (64 KiB per instance) and its layout under the stock OpenROAD flow from one config (`syn/pnr/config.mk`) and the SDC of `make synth`, outside CI. It stops after global route unless `PNR_STAGE=finish` is given, and `syn/pnr/check_layout.py` fails it on any missing report or unmet figure |
+| `make eqcheck` | equivalence of the `Sets=16` instance with the RTL, outside CI. Without `NETLIST` a netlist that keeps the seven units is checked unit by unit, and `NETLIST=FILE` checks a flat netlist (such as the layout's `6_final.v`) or a layout database whole |
+| `make gls` | the synthesized `Sets=16` netlist of `make pnr` in all four instances of the top-level testbench, from X, tests `hot_set` and `reset_one_instance`, with every control output checked known, outside CI |
 
 A run of `.ci/run` on a clean clone took about 16 minutes on eight cores. The tools behind each
 step and their versions are listed in `tools/README.rst`. Top-level and unit runs of the tag
@@ -81,8 +86,9 @@ seed.
 The features below run in `make test`.
 
 - AXI4 slave with INCR, WRAP and FIXED bursts of any size and length, byte strobes, zero-strobe
-  beats completed without a bank access, exclusive accesses answered OKAY, SLVERR for illegal
-  bursts and for lines of a region that another instance owns, per-ID R and B order, 128 read
+  beats completed without a bank access, exclusive accesses answered as normal accesses (OKAY or
+  SLVERR, never EXOKAY), SLVERR for illegal bursts and for lines of a region that another instance
+  owns, per-ID R and B order, 128 read
   slots and 128 write bursts in flight.
 - Four banks with a five-stage tag pipeline, MESI plus P with a local bit per way, tree
   pseudo-LRU, the same-set hold, the tag and data bypasses, the replay queue and the response queue
@@ -106,9 +112,10 @@ every read, and checkers watch the link and the line states of every agent for t
 one table entry per line). The hot-set runs put 24 to 40 shared lines and private lines of every
 instance on a few aliasing sets of each bank, so that lines are evicted all the time, and each run
 fails unless a miss or a snoop meets a pending writeback at least once per 500 cycles per instance.
-Directed runs (`top.race_*`, `top.own_*`, `top.flip_*`) cover the corner cases of the
-specification and the findings of `doc/design_review.rst`. Hot-set and flip runs also run at
-`Sets=16`, the layout size (suite `top16`).
+Directed runs (`top.race_*`, `top.own_*`, `top.flip_*`, `top.err_*`, `top.reset_*`) cover the
+corner cases of the specification, errors that meet in one cycle or one burst, and the findings of
+`doc/design_review.rst`. Hot-set and flip runs also run at `Sets=16`, the layout size (suite
+`top16`).
 
 ## Measured results
 
@@ -126,17 +133,23 @@ specification and the findings of `doc/design_review.rst`. Hot-set and flip runs
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
-| worst slack, register to register, written netlist before buffering, slow corner | met at 333 MHz (3.0 ns) | +118.3 ps | `make synth` |
-| worst slack, register to register, synthesis estimate after repair | met at 333 MHz (3.0 ns) | +94.2 ps | `make synth` |
-| worst slack, input to register, written netlist | met at 333 MHz | +55.5 ps | `make synth` |
-| area, cells, registers | none given | 407,762 um2, 691,611 cells, 152,349 registers | `make synth` |
+| worst slack, register to register, written netlist before buffering, slow corner | met at 333 MHz (3.0 ns) | +61.4 ps | `make synth` |
+| worst slack, register to register, synthesis estimate after repair | met at 333 MHz (3.0 ns) | +8.3 ps | `make synth` |
+| worst slack, input to register, written netlist | met at 333 MHz | +278.5 ps | `make synth` |
+| area, cells, registers | none given | 407,985 um2, 685,410 cells, 152,436 registers | `make synth` |
 | macros | none given | 1,104 of 128x64 and 16 of 64x64 | `make synth` |
-| layout at `Sets=16`, setup and hold slack after global route, WC and BC | no negative slack at 333 MHz | setup -1229.7 ps (WC), +727.0 ps (BC); hold -132.7 ps (WC), -176.5 ps (BC) | `make pnr` |
-| layout at `Sets=16`, router DRC violations | none | 7,298, with unrouted nets | `make pnr PNR_STAGE=finish` |
+| layout at `Sets=16`, setup slack after extraction, WC and BC | no negative slack at 333 MHz | +459.2 ps (WC), +1197.4 ps (BC), no failing endpoint | `make pnr PNR_STAGE=finish` |
+| layout at `Sets=16`, hold slack after extraction, WC and BC | no negative slack | +26.4 ps (WC), +7.2 ps (BC), no failing endpoint | `make pnr PNR_STAGE=finish` |
+| layout at `Sets=16`, routing | every net routed, no router DRC violation | 0 unrouted nets, 0 violations, GDS written | `make pnr PNR_STAGE=finish` |
+| layout at `Sets=16`, size | none given | 699,928 cells without fill and tap cells, 144 macros placed, die 546.8 x 546.8 um | `make pnr PNR_STAGE=finish` |
+| layout netlist against the RTL | equivalent | EQC_FINAL | `make eqcheck NETLIST=build/pnr/flow/results/asap7/chc_dcc_16/base/6_final.v` |
+| synthesized `Sets=16` netlist against the RTL, unit by unit | equivalent | 11 of 11 checks equivalent (seven units, the four banks each checked, and the top) | `make eqcheck` |
+| synthesized `Sets=16` netlist in four-state simulation from X | one top-level test passes, every control output known after reset | `hot_set` (12,590 cycles) and `reset_one_instance` (4,957 cycles) pass on seed 1, and all 20 control outputs of each instance are known in every cycle from the first edge in reset | `make gls` |
 
-The written netlist has no buffers on nets of high fanout, which layout adds. The synthesis tool
-spends spare time on area, so the netlist slack moves with equivalent RTL (+39.9 to +126.3 ps
-seen). Sign-off timing needs a layout that passes, which `make pnr` does not reach yet.
+The synthesis tool spends spare time on area, so the written netlist's slack moves with equivalent
+RTL and constraints (+39.9 to +126.3 ps seen before, +61.4 ps now). The ports are timed against a
+virtual clock with the latency of the clock tree, as `syn/chc_dcc.sdc` explains. The layout run
+above took 26 minutes on eight cores shared with other work, with a peak of 9.7 GB.
 
 `make model` checks the protocol model (two instances, the home and one line, with evictions,
 snoop conflicts, region claims and releases and a reset) in 1,699,004 states and the pipeline
@@ -145,17 +158,32 @@ and each within five minutes. `doc/protocol.rst` says what each model leaves out
 
 ## Known issues
 
-Each line is a failing check, a missed target or a part not built yet, with its reason.
+Each line is a failing check, a missed target or a part not built yet, with its reason. None is a
+known data corruption, hang or missing feature.
 
-- Layout fails sign-off. `make pnr` (596,525 cells at `Sets=16`) ends global route with setup
-  slack of -1229.7 ps at WC and hold slack of -132.7 ps at WC and -176.5 ps at BC, and
-  `make pnr PNR_STAGE=finish` stops with 7,298 router DRC violations and unrouted nets. The port
-  delays refer to the clock port, so clock tree synthesis adds about 52,000 hold buffers that
-  crowd the rows, and post-route repair is skipped because it overflowed global route, which
-  leaves slew violations. No GDS is written. Equivalence checking of the netlists and gate-level
-  simulation are not built, so timing is not signed off.
-- The register-to-register margin of +118 ps in the written netlist of `make synth` is thin
-  against the buffers that layout adds.
+- The register-to-register margin of `make synth` (+61.4 ps in the written netlist, +8.3 ps by the
+  estimate after repair) is thin at full size. The layout at `Sets=16` keeps +459.2 ps at WC.
+- The pins of the 128x64 register file route clean only at some horizontal offsets from the track
+  grid. `syn/pnr/macro_snap.tcl` moves those macros onto offsets found by routing one macro alone,
+  and the offsets must be measured again after a change of router or tracks.
+- The ports are timed against one latency of the virtual clock (600 ps, the tree at WC) at both
+  corners. Input hold at BC is therefore checked about 260 ps optimistically and rests on the
+  100 ps input minimum. The 600 ps and 340 ps tree figures come from the routed layout and must be
+  measured again when the clock tree changes.
+- The hold margin at BC after extraction is 7.2 ps. The repair keeps 10 ps after global route, and
+  the flow repairs nothing after detailed route.
+- No DRC or LVS deck beyond the router's own check has been run on the GDS, because the platform
+  has none.
+- `make eqcheck` without `NETLIST` proves the netlist that keeps the units, not the flat netlist
+  sent to layout. The flat synthesized netlist ended with no answer after 25 minutes while the
+  machine was short of memory. The layout netlist is proved whole, which needs 25 to 30 minutes
+  and 7 to 10 GB.
+- The equivalence checks of `chc_bank`, `chc_mshr` and `chc_wbt` and every whole check treat
+  unknown values of the RTL as free choices, every check pairs registers by function rather than
+  by name, and no check covers clock crossings or glitches (the block has one clock).
+- `make gls` runs with zero delay and no timing checks, and only the synthesized `Sets=16` netlist.
+  The event monitor and the line-state checker are off in those runs, so the invariant of one
+  writer or many readers across instances is checked there only through the scoreboard's reads.
 - Mutant M22 (the advance of the snoop engine's response arbiter in a cycle without a send) is
   waived, not killed. It changes only which answered snoop to another line leaves first, an order
   that the interface leaves free, and eqy finds it not equivalent, so it cannot be proved either.
@@ -170,25 +198,27 @@ Each line is a failing check, a missed target or a part not built yet, with its 
   accesses that chase evictions seen on the link. Without them, seeds 1 and 6 reached one per
   1,340 and 3,830 cycles per instance, below the one per 500 that the runs require. The rate is
   checked in the `hot_set` runs only, not in `host_hotset`, `evict_stream` or the reset tests.
-- Some directed runs infer that their race was reached from timing at the ports rather than from
-  the event itself: `top.race_secondaries` (responses meeting after S4), `top.race_fill_snoop`
-  (the fill's lost slot) and `top.race_write_fill_edge` (the write's decide cycle). Their sweeps
-  calibrate at the start and assume no latency jitter from the home.
+- `top.race_fill_snoop` and `top.race_write_fill_edge` find their race by sweeping, and see it on
+  the pipeline's own events. Under latency jitter from the home a sweep can miss. With
+  `+JITTER=8`, which the list does not use, `race_fill_snoop` reached its race in 4 of 6 seeds.
 - Review finding DR-18 (a read joining a fill's list late with one response-queue place left) is
   run in the bank testbench only (`bank.rsp_window`), not at the top level.
-- The priority of error causes when several errors land in one cycle is not tested.
-- The directory errors once seen under Verilator in the cluster tests with snoop traffic do not
-  reproduce, with several random start states and both constraint solvers, and their cause was
-  never found. The behavioral home now flags a link sample taken after the device outputs changed.
-- `top.race_write_fill_edge.1` and `.2` fail under Verilator only. Every data check passes, but
-  the check that a write joined its tracker exactly one cycle before the fill fails, because the
-  test estimates the write's decide cycle from a calibration run and under Verilator the estimate
-  jumps from zero to two cycles. Both runs are listed in `dv/known_failures_verilator.txt`, and
-  `make coverage` leaves their coverage out.
-- Coverage exclusions name line numbers. An exclusion that matches no point fails `make coverage`,
-  but one that an RTL edit has moved onto another statement is not caught.
+- The error tests drive the home's RegionAck and GO_ERR timing by setting the due cycle of its
+  queue, and none of them runs with latency jitter. `irq_o` proves the cycle of the earliest error
+  of a trial, not of the others. Not checked: that an HBM read error is recorded once, FLIP_COUNT
+  for a flip of a home region, and an unexpected GO to a tracker that has not sent its request.
+- The reset tests `top.reset_snoop_inv` and `top.reset_snoop_data` discard a request that has
+  exactly one snoop open. A discarded RdOwn that snooped several sharers is not tested, nor is a new
+  request from the reset instance that reaches the home while the old one still collects its
+  snoops.
+- The directory errors once seen under Verilator in the cluster tests with snoop traffic did not
+  reproduce, and their cause is unknown. Later runs of `hot_set` (256 and 16 sets), `evict_stream`
+  and `host_hotset` with the list's plusargs all passed, each from a random start state: 167 runs
+  under Verilator (seeds 101 to 142, 1,520,913 cycles, 268,501 snoops) and 202 in the simulator
+  (seeds 101 to 151, 2,051,814 cycles, 350,720 snoops). The behavioral home's check for a link
+  sample taken after the device outputs changed never fired.
 - Under Verilator, which is two-state, the RAM testbench cannot check that a read during a write
   returns an unknown word. The simulator runs of `prims.tb_ram` check it.
-- The addition to home rule 9 (snoops already sent for a discarded request are still collected
-  and their data written to memory) comes from the protocol model and has not been checked against
-  the behavioral home.
+- Coverage exclusions quote the text of each excluded line, so an edit that moves a statement fails
+  `make coverage`, but an edit that keeps the quoted text and changes what the line does is not
+  caught. `make coverage` always runs the whole list and ignores `ONLY`.
