@@ -142,7 +142,7 @@ corner cases of the specification, errors that meet in one cycle or one burst, a
 | layout at `Sets=16`, hold slack after extraction, WC and BC | no negative slack | +26.4 ps (WC), +7.2 ps (BC), no failing endpoint | `make pnr PNR_STAGE=finish` |
 | layout at `Sets=16`, routing | every net routed, no router DRC violation | 0 unrouted nets, 0 violations, GDS written | `make pnr PNR_STAGE=finish` |
 | layout at `Sets=16`, size | none given | 699,928 cells without fill and tap cells, 144 macros placed, die 546.8 x 546.8 um | `make pnr PNR_STAGE=finish` |
-| layout netlist against the RTL | equivalent | EQC_FINAL | `make eqcheck NETLIST=build/pnr/flow/results/asap7/chc_dcc_16/base/6_final.v` |
+| layout netlist against the RTL | equivalent | equivalent, 699,928 cells, 21,152 compare points, the 144 macros compared at their pins, 1,302 s on two threads | `make eqcheck NETLIST=build/pnr/flow/results/asap7/chc_dcc_16/base/6_final.v` |
 | synthesized `Sets=16` netlist against the RTL, unit by unit | equivalent | 11 of 11 checks equivalent (seven units, the four banks each checked, and the top) | `make eqcheck` |
 | synthesized `Sets=16` netlist in four-state simulation from X | one top-level test passes, every control output known after reset | `hot_set` (12,590 cycles) and `reset_one_instance` (4,957 cycles) pass on seed 1, and all 20 control outputs of each instance are known in every cycle from the first edge in reset | `make gls` |
 
