@@ -76,7 +76,8 @@ checking that the tools are installed.
 | `make eqcheck` | equivalence of the `Sets=16` instance with the RTL, outside CI. Without `NETLIST` a netlist that keeps the seven units is checked unit by unit, and `NETLIST=FILE` checks a flat netlist (such as the layout's `6_final.v`) or a layout database whole |
 | `make gls` | the synthesized `Sets=16` netlist of `make pnr` in all four instances of the top-level testbench, from X, tests `hot_set` and `reset_one_instance`, with every control output checked known, outside CI |
 
-A run of `.ci/run` on a clean clone took about 16 minutes on eight cores. The tools behind each
+A run of `.ci/run` on a clean clone took 23 minutes on eight cores, while an equivalence check
+ran beside it. The tools behind each
 step and their versions are listed in `tools/README.rst`. Top-level and unit runs of the tag
 pipeline and the trackers start every flop of the unit from a random value drawn from the run's
 seed.
