@@ -169,43 +169,43 @@ gls: $(BUILD)/pnr/synth/chc_dcc.v
 # equivalence of the Sets=16 instance with the RTL, run outside CI. Without NETLIST the netlist
 # that keeps the units is checked unit by unit. NETLIST names a flat netlist of the same instance,
 # such as the layout's, or a layout database (.odb) from which the router writes one.
-EQC_DIR = $(abspath $(BUILD))/eqcheck
+EQC_DIR = $(abspath $(BUILD))/equivalence
 EQC_PARAMS := Sets=16
 EQC_UNITS := chc_port chc_bank chc_mshr chc_wbt chc_snoop chc_link chc_own
 EQC_BUDGET ?= 1800
 EQC_RSS ?= 10
 NETLIST ?=
 
-$(BUILD)/eqcheck/flat/in/chc_dcc.v $(BUILD)/eqcheck/units/in/chc_dcc.v: SYNTH_PARAMS := $(EQC_PARAMS)
-$(BUILD)/eqcheck/flat/in/chc_dcc.v $(BUILD)/eqcheck/units/in/chc_dcc.v: SYNTH_MACROS := $(PNR_MACROS)
+$(BUILD)/equivalence/flat/in/chc_dcc.v $(BUILD)/equivalence/units/in/chc_dcc.v: SYNTH_PARAMS := $(EQC_PARAMS)
+$(BUILD)/equivalence/flat/in/chc_dcc.v $(BUILD)/equivalence/units/in/chc_dcc.v: SYNTH_MACROS := $(PNR_MACROS)
 
-$(BUILD)/eqcheck/flat/in/chc_dcc.v: $(RTL_FILES) $(SYNTH_SDC) | $(BUILD)
-	@mkdir -p $(BUILD)/eqcheck/flat/in
-	@$(call EQC_SYNTH_FLAT,$(BUILD)/eqcheck/flat) > $(BUILD)/eqcheck/flat/synth.log 2>&1 || \
-	  { tail -40 $(BUILD)/eqcheck/flat/synth.log; echo "eqcheck: synthesis failed"; exit 1; }
-	@$(call SYNTH_CHECK,$(BUILD)/eqcheck/flat/in)
-	@$(call EQC_REF,$(BUILD)/eqcheck/flat) > $(BUILD)/eqcheck/flat/ref.log 2>&1 || \
-	  { tail -40 $(BUILD)/eqcheck/flat/ref.log; echo "eqcheck: no reference"; exit 1; }
+$(BUILD)/equivalence/flat/in/chc_dcc.v: $(RTL_FILES) $(SYNTH_SDC) | $(BUILD)
+	@mkdir -p $(BUILD)/equivalence/flat/in
+	@$(call EQC_SYNTH_FLAT,$(BUILD)/equivalence/flat) > $(BUILD)/equivalence/flat/synth.log 2>&1 || \
+	  { tail -40 $(BUILD)/equivalence/flat/synth.log; echo "equivalence: synthesis failed"; exit 1; }
+	@$(call SYNTH_CHECK,$(BUILD)/equivalence/flat/in)
+	@$(call EQC_REF,$(BUILD)/equivalence/flat) > $(BUILD)/equivalence/flat/ref.log 2>&1 || \
+	  { tail -40 $(BUILD)/equivalence/flat/ref.log; echo "equivalence: no reference"; exit 1; }
 
-$(BUILD)/eqcheck/units/in/chc_dcc.v: $(RTL_FILES) $(SYNTH_SDC) | $(BUILD)
-	@mkdir -p $(BUILD)/eqcheck/units/in
-	@$(call EQC_SYNTH_UNITS,$(BUILD)/eqcheck/units) > $(BUILD)/eqcheck/units/synth.log 2>&1 || \
-	  { tail -40 $(BUILD)/eqcheck/units/synth.log; echo "eqcheck: synthesis failed"; exit 1; }
-	@$(call SYNTH_CHECK,$(BUILD)/eqcheck/units/in)
+$(BUILD)/equivalence/units/in/chc_dcc.v: $(RTL_FILES) $(SYNTH_SDC) | $(BUILD)
+	@mkdir -p $(BUILD)/equivalence/units/in
+	@$(call EQC_SYNTH_UNITS,$(BUILD)/equivalence/units) > $(BUILD)/equivalence/units/synth.log 2>&1 || \
+	  { tail -40 $(BUILD)/equivalence/units/synth.log; echo "equivalence: synthesis failed"; exit 1; }
+	@$(call SYNTH_CHECK,$(BUILD)/equivalence/units/in)
 
-.PHONY: eqcheck
+.PHONY: equivalence
 ifeq ($(NETLIST),)
-eqcheck: $(BUILD)/eqcheck/units/in/chc_dcc.v
+equivalence: $(BUILD)/equivalence/units/in/chc_dcc.v
 	@$(call EQC_RUN_UNITS,$(EQC_DIR)/units)
 else
-eqcheck: $(BUILD)/eqcheck/flat/in/chc_dcc.v
+equivalence: $(BUILD)/equivalence/flat/in/chc_dcc.v
 	@set -e; \
-	test -f "$(NETLIST)" || { echo "eqcheck: $(NETLIST) is missing"; exit 1; }; \
+	test -f "$(NETLIST)" || { echo "equivalence: $(NETLIST) is missing"; exit 1; }; \
 	rm -f $(EQC_DIR)/flat/in/layout.v; \
 	case "$(NETLIST)" in \
 	  *.odb) $(call EQC_LAYOUT_NETLIST,$(abspath $(NETLIST)),$(EQC_DIR)/flat/in/layout.v) \
 	           > $(EQC_DIR)/flat/layout_netlist.log 2>&1 || \
-	         { tail -20 $(EQC_DIR)/flat/layout_netlist.log; echo "eqcheck: no netlist from $(NETLIST)"; exit 1; } ;; \
+	         { tail -20 $(EQC_DIR)/flat/layout_netlist.log; echo "equivalence: no netlist from $(NETLIST)"; exit 1; } ;; \
 	  *) cp "$(NETLIST)" $(EQC_DIR)/flat/in/layout.v ;; \
 	esac; \
 	$(call EQC_RUN_FLAT,$(EQC_DIR)/flat,layout,in/layout.v)

@@ -73,7 +73,7 @@ checking that the tools are installed.
 | `make model` | the two Murphi models with rumur, outside CI |
 | `make synth` | synthesis and timing of one full-size instance, outside CI |
 | `make pnr` | synthesis of one instance at `Sets=16` (64 KiB per instance) and its layout under the stock OpenROAD flow from one config (`syn/pnr/config.mk`) and the SDC of `make synth`, outside CI. It stops after global route unless `PNR_STAGE=finish` is given, and `syn/pnr/check_layout.py` fails it on any missing report or unmet figure |
-| `make eqcheck` | equivalence of the `Sets=16` instance with the RTL, outside CI. Without `NETLIST` a netlist that keeps the seven units is checked unit by unit, and `NETLIST=FILE` checks a flat netlist (such as the layout's `6_final.v`) or a layout database whole |
+| `make equivalence` | equivalence of the `Sets=16` instance with the RTL, outside CI. Without `NETLIST` a netlist that keeps the seven units is checked unit by unit, and `NETLIST=FILE` checks a flat netlist (such as the layout's `6_final.v`) or a layout database whole |
 | `make gls` | the synthesized `Sets=16` netlist of `make pnr` in all four instances of the top-level testbench, from X, tests `hot_set` and `reset_one_instance`, with every control output checked known, outside CI |
 
 A run of `.ci/run` on a clean clone took 23 minutes on eight cores, while an equivalence check
@@ -143,8 +143,8 @@ corner cases of the specification, errors that meet in one cycle or one burst, a
 | layout at `Sets=16`, hold slack after extraction, WC and BC | no negative slack | +26.4 ps (WC), +7.2 ps (BC), no failing endpoint | `make pnr PNR_STAGE=finish` |
 | layout at `Sets=16`, routing | every net routed, no router DRC violation | 0 unrouted nets, 0 violations, GDS written | `make pnr PNR_STAGE=finish` |
 | layout at `Sets=16`, size | none given | 699,928 cells without fill and tap cells, 144 macros placed, die 546.8 x 546.8 um | `make pnr PNR_STAGE=finish` |
-| layout netlist against the RTL | equivalent | equivalent, 699,928 cells, 21,152 compare points, the 144 macros compared at their pins, 1,302 s on two threads | `make eqcheck NETLIST=build/pnr/flow/results/asap7/chc_dcc_16/base/6_final.v` |
-| synthesized `Sets=16` netlist against the RTL, unit by unit | equivalent | 11 of 11 checks equivalent (seven units, the four banks each checked, and the top) | `make eqcheck` |
+| layout netlist against the RTL | equivalent | equivalent, 699,928 cells, 21,152 compare points, the 144 macros compared at their pins, 1,302 s on two threads | `make equivalence NETLIST=build/pnr/flow/results/asap7/chc_dcc_16/base/6_final.v` |
+| synthesized `Sets=16` netlist against the RTL, unit by unit | equivalent | 11 of 11 checks equivalent (seven units, the four banks each checked, and the top) | `make equivalence` |
 | synthesized `Sets=16` netlist in four-state simulation from X | one top-level test passes, every control output known after reset | `hot_set` (12,590 cycles) and `reset_one_instance` (4,957 cycles) pass on seed 1, and all 20 control outputs of each instance are known in every cycle from the first edge in reset | `make gls` |
 
 The synthesis tool spends spare time on area, so the written netlist's slack moves with equivalent
@@ -175,7 +175,7 @@ known data corruption, hang or missing feature.
   the flow repairs nothing after detailed route.
 - No DRC or LVS deck beyond the router's own check has been run on the GDS, because the platform
   has none.
-- `make eqcheck` without `NETLIST` proves the netlist that keeps the units, not the flat netlist
+- `make equivalence` without `NETLIST` proves the netlist that keeps the units, not the flat netlist
   sent to layout. The flat synthesized netlist ended with no answer after 25 minutes while the
   machine was short of memory. The layout netlist is proved whole, which needs 25 to 30 minutes
   and 7 to 10 GB.
