@@ -129,7 +129,7 @@ corner cases of the specification, errors that meet in one cycle or one burst, a
 | race rate in hot-set runs, misses and snoops meeting a pending writeback | one per 500 cycles per instance | one per 49 to 108 cycles | `make test`, runs `top.hot_set.*` and `top16.hot_set.*` |
 | line coverage of `rtl/`, four exclusions | 90% | 100.0% (1,919 of 1,919), 99.5% without exclusions | `make coverage` |
 | branch coverage of `rtl/`, four exclusions | 90% | 99.7% (648 of 650), 99.1% without exclusions | `make coverage` |
-| proofs of trackers and table at eight entries | every proof passes | 19 of 19 tasks pass (k-induction), 234 s with eight jobs | `make formal` |
+| proofs of trackers and table at eight entries | every proof passes | 19 of 19 tasks pass (k-induction), 213 s with eight jobs | `make formal` |
 | mutants | every row killed, at most two waived | 29 killed, 1 waived (M22) | `make mutants` |
 
 | figure | target | measured | measured by |
