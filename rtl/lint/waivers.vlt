@@ -18,3 +18,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/chc_dcc.sv" -match "*tag_obs*"
 
 // the assertion macros disable their checks on the asynchronous reset
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
+
+// chc_home_pkg holds the home's constants and line helpers; each unit uses only some of them
+lint_off -rule UNUSEDPARAM -file "*/chc_home_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/chc_home_pkg.sv"
+
+// the response grant is used one-hot, since an index into five sources can name a sixth
+lint_off -rule PINCONNECTEMPTY -file "*/chc_home_link_send.sv" -match "*grant_idx_o*"

@@ -1,0 +1,16 @@
+chc_pkg.sv
+chc_home_pkg.sv
+chc_ram_1r1w.sv
+chc_fifo.sv
+chc_rr_arb.sv
+chc_home_link_lists.sv
+chc_home_link_return.sv
+chc_home_link_send.sv
+chc_home_link.sv
+chc_home_host_order.sv
+chc_home_host_issue.sv
+chc_home_host.sv
+chc_home_region.sv
+chc_home_regs.sv
+chc_home_slice.sv
+chc_home.sv
