@@ -237,3 +237,69 @@ in line with the fix.
      - Top-level run ``top.flip_window`` (accesses to both kinds of line complete during the flip
        and are not evicted, and ``FLIP_COUNT`` holds only the region's lines). Bank unit run
        ``bank.flush`` and tracker and table unit runs ``trk.random`` (lines of another window).
+
+
+Home agent
+==========
+
+The architecture of the home agent was reviewed in the same way before its design work, for
+ordinary operation, limits, errors and mode changes, and its budgets were recomputed and found to
+add up. Each fault below was fixed in the architecture before the RTL was written. The last column
+names the runs that cover it: slice unit runs ``slice.*``, top-level runs of the home with four
+instances ``home.*``, and the home models of ``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - HR-1
+     - Device A holds L in M. A RdShared from B snoops A, the slice writes A's data to memory and
+       sends GO with GrantS, and the transaction ends while the write response is outstanding. A
+       RdShared from C then reads memory under another ID and gets the old value. The freed index,
+       reused as the ID of a write to another line, also takes the old write's response as its
+       own.
+     - high
+     - A transaction ends only when its last link message has left and every memory write it
+       issued has its response. GO and WbAck can leave earlier.
+     - Top-level run ``home.hr1_late_write_response`` (a memory model that returns write
+       responses late and lets reads pass writes across IDs, with snoop-data writes followed at
+       once by reads of the line).
+   * - HR-2
+     - The table is full of waiters. A woken waiter for a line that misses in a full filter set
+       needs an entry for a back-invalidation, while a new request has taken the last free entry
+       as a waiter behind it. Nothing can progress.
+     - high
+     - One entry per slice is reserved for back-invalidations.
+     - Slice unit run ``slice.hr2_reserved_entry`` and top-level run ``home.hr2_reserved_entry``
+       (the table full of waiters on lines of one filter set), and the slice pipeline model.
+   * - HR-3
+     - A DirtyEvict of a line of region R frees its filter entry and is acknowledged before its
+       HBM write response. The claim's walk finds no line of R and sends RegionAck, and the new
+       owner reads HBM directly ahead of that write.
+     - high
+     - RegionAck waits until no transaction on a line of R is live in any slice.
+     - Top-level run ``home.hr3_claim_live`` (a claim with HBM write responses delayed, while
+       evictions, host writes and back-invalidations of the region's lines are in flight).
+   * - HR-4
+     - The S1 search of an operation finds transaction T on its line, T ends in the next cycle,
+       and the operation is chained behind T in S2. Nothing wakes it, and its line hangs.
+     - high
+     - The S1 search skips a transaction that ends in that cycle, and S2 treats a predecessor
+       that ends in its own cycle as absent.
+     - Slice unit run ``slice.hr4_end_meets_chain`` (a transaction ended in each cycle around a
+       request for its line), top-level run ``home.hr4_end_meets_chain``, and the slice pipeline
+       model.
+   * - HR-5
+     - The link of a device falls before the directory walk has reached line L. A RdOwn of L from
+       another device sends SnpInv to the reset device, which has no SNP credit until it leaves
+       reset, so L hangs for as long as that reset lasts.
+     - medium
+     - From the fall to the end of the walk, S2 treats the device's presence bits as clear, and a
+       snoop to a device whose link is down is answered RspI at once.
+     - Top-level run ``home.hr5_reset_long`` (a device reset held long while the other devices
+       request the lines that it held).

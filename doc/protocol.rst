@@ -53,7 +53,8 @@ Messages
        keeps its owner table as it was.
    * - SnpInv
      - SNP
-     - Invalidate. A dirty holder returns its data.
+     - Invalidate. A dirty holder returns its data. The home also sends it to back-invalidate a
+       line that leaves its snoop filter and to recall the lines of a claimed region.
    * - SnpData
      - SNP
      - Downgrade to S. A dirty holder returns its data.
@@ -196,8 +197,9 @@ The home obeys the rules below, and the behavioral home of the testbench impleme
    CleanEvict, as sharer) is stale. It is acknowledged and its data is dropped.
 6. Snoop data from a device that the directory holds as owner is written to memory.
 7. REQ and EDAT buffers are freed when the home takes the message into its own tracking, not when
-   it answers. The home can track all messages that a device can have outstanding (64 requests
-   and 64 evictions), and it advertises at least 16 REQ, 8 EDAT and 8 SRSP credits.
+   it answers, and the home advertises at least 16 REQ, 8 EDAT and 8 SRSP credits. The home's
+   tracking can be full, and its credit returns then wait. No home transaction waits on a REQ or
+   EDAT message, so a full tracking slows a device's requests but never blocks a transaction.
 8. On RegionClaim the home recalls all copies of the region's lines from the other agents with
    SnpInv, writes dirty data to HBM, records the region as owned by the claiming device and
    answers RegionAck. A claim from the device that already owns the region is answered RegionAck
@@ -308,6 +310,70 @@ zero credits and exchange their full initial credits. The owner table of the res
 starts with all regions owned by the home, and under rule 8 the home refuses its requests for
 lines of a region that another instance owns. The ports during and after the reset are described
 in the interface specification.
+
+
+The home agent
+==============
+
+The home agent ``chc_home`` follows rules 1 to 9 with rule 7 as given above. Its ports,
+registers and ordering are given in the home agent interface specification, and its units in the
+home agent microarchitecture. The device keeps its size, its ports and its rules.
+
+Snoop tag
+---------
+
+The home snoop tag has 9 bits. ``chc_home`` puts the slice in bits [8:7] and the index of the
+transaction in bits [6:0]. The device only stores the tag and returns it in the SRSP. The split is
+the home's own.
+
+Back-invalidation and recall
+----------------------------
+
+The snoop filter of ``chc_home`` is inclusive and has a fixed size. When a request needs a way
+in a full filter set, the home takes the way of a line that no transaction holds and
+back-invalidates that line. It sends SnpInv to every device that holds the line and writes dirty
+data to memory. A RegionClaim recalls the lines of its region in the same way. The device sees an
+ordinary SnpInv, which can find the line in any state, in its ordering table or absent, and
+answers it by the snoop rules above. A DirtyEvict that crosses the SnpInv is stale under rule 5.
+A back-invalidation costs the device a line that it may miss on again, but it changes no rule.
+
+Host accesses
+-------------
+
+Two homes are legal as the device sees them. The behavioral home of the testbench models a
+caching host agent, which holds lines like a device. ``chc_home`` instead serves host agents
+I/O-coherently through an AXI4 slave and keeps no host copies. A host read of a line that a device
+holds exclusive sends SnpProbe to that device, and a host write sends SnpInv to every device that
+holds the line before memory is written. Either home sends SnpProbe only to the owner and
+SnpInv to every holder, and the device handles both alike.
+
+Rule 9 in ``chc_home``
+----------------------
+
+From the fall of a device's ``link_active_o`` until the home has removed the device from every
+filter set, ``chc_home`` treats the device as holding nothing and answers every snoop to it as
+RspI at once. A line that the reset device held therefore never waits for that device's reset to
+end. The home returns its credits only after the removal, so a request from the device never meets
+its old directory state.
+
+Why no cycle of waits can form at the home
+------------------------------------------
+
+A transaction of ``chc_home`` waits only on snoop responses, memory responses, send credits toward a
+device, the transaction ahead of it on its line, and a free entry. A device answers every snoop in a
+bounded time, because inside the device a snoop waits only on a fill whose GO and data the home has
+already sent, or on a victim register. A device whose link is down counts as having answered. Memory
+answers without condition. A device returns RSP and FDAT credits when it applies the message, and
+SNP credits when it answers. The requests on one line wait in arrival order behind a transaction
+that itself waits only on the items above. Entries are held only by transactions that progress, and
+a back-invalidation always gets an entry, because one entry per slice is kept for it even when
+waiters fill the table. No transaction waits for a REQ or EDAT message to arrive, so credits held
+back under rule 7 never stop one. The host port reserves read return space when it accepts a read,
+and a host that holds R back therefore holds nothing that a slice needs. Walk steps get a fixed
+share of each slice and therefore end, and a claim walk waits only on locked ways, whose
+transactions progress. At a change of region owner, the device's own HBM writes have their responses
+before its RegionRelease, and the recall writes of the home have theirs before RegionAck, so neither
+side reads HBM ahead of the other's last write.
 
 
 Model checking
@@ -487,3 +553,12 @@ hand. These runs are not part of ``make model``.
      - The victim register check ignores dirty victims in S3 and S4.
      - Not caught, because with one cluster operation in the bank no second victim can meet the
        first in S3 or S4. The bank testbench must cover this case.
+
+
+Home models
+===========
+
+For the home agent, ``make model`` checks the message protocol with back-invalidation and host
+accesses through the home, and a cycle-by-cycle model of one slice with two devices, one filter
+set of two ways and two transactions, chaining and back-invalidation, for ownership, data, order
+and deadlock.
