@@ -10,6 +10,7 @@ chc_home_link.sv
 chc_home_host_order.sv
 chc_home_host_issue.sv
 chc_home_host.sv
+chc_home_region_walk.sv
 chc_home_region.sv
 chc_home_regs.sv
 chc_home_slice.sv
