@@ -176,7 +176,7 @@ direction. The device drives ``req``, ``edat`` and ``srsp`` from output register
      -
    * - ``srsp_valid_o``, ``srsp_msg_o``
      - out
-     - 1, ``srsp_msg_t`` (523)
+     - 1, ``srsp_msg_t`` (524)
      - Snoop responses.
    * - ``srsp_credit_i``
      - in
@@ -200,7 +200,7 @@ direction. The device drives ``req``, ``edat`` and ``srsp`` from output register
      - Low while ``link_active_o`` is low.
    * - ``snp_valid_i``, ``snp_msg_i``
      - in
-     - 1, ``snp_msg_t`` (52)
+     - 1, ``snp_msg_t`` (53)
      - Snoops.
    * - ``snp_credit_o``
      - out
@@ -520,7 +520,7 @@ Message formats
      - [5:0]
      - Tracker index for GO and GO_ERR, table entry index for WbAck. Ignored on RegionAck.
 
-.. list-table:: SNP, ``snp_msg_t`` (52 bits)
+.. list-table:: SNP, ``snp_msg_t`` (53 bits)
    :header-rows: 1
    :widths: 12 12 76
 
@@ -528,16 +528,16 @@ Message formats
      - Bits
      - Contents
    * - ``op``
-     - [51:50]
+     - [52:51]
      - ``snp_op_e``: SnpInv 0, SnpData 1, SnpProbe 2. Code 3 is reserved.
    * - ``addr``
-     - [49:8]
+     - [50:9]
      - Line address.
    * - ``tag``
-     - [7:0]
+     - [8:0]
      - Home snoop tag, returned in the response.
 
-.. list-table:: SRSP, ``srsp_msg_t`` (523 bits)
+.. list-table:: SRSP, ``srsp_msg_t`` (524 bits)
    :header-rows: 1
    :widths: 12 12 76
 
@@ -545,13 +545,13 @@ Message formats
      - Bits
      - Contents
    * - ``op``
-     - [522:521]
+     - [523:522]
      - ``srsp_op_e``: RspI 0, RspS 1, RspV 2. Code 3 is not sent.
    * - ``has_data``
-     - [520]
+     - [521]
      - 1 when ``data`` carries the line.
    * - ``tag``
-     - [519:512]
+     - [520:512]
      - Home snoop tag of the snoop being answered.
    * - ``data``
      - [511:0]

@@ -237,12 +237,14 @@ snoops go on.
 Snoop engine
 ============
 
-The snoop queue has ``SnpCredits`` entries, at most eight. A snoop for a region owned by an
-instance is answered RspI from the queue without a bank access. Other snoops are offered to their
-banks, at most one per cycle, and each bank holds at most one snoop from the time it is offered
-until its SRSP is sent. Queued snoops take turns in round-robin order and go ahead of a snoop
-that arrives in the same cycle. An arriving snoop is offered to its bank straight away when the
-bank is free, no older snoop holds it back and no queued snoop is offered in that cycle.
+The snoop queue has ``SnpCredits`` entries, at most eight. Each entry keeps its SNP message in
+flops, with the home's tag of ``SnoopTagWidth`` bits (9), which the SRSP returns unchanged. A
+snoop for a region owned by an instance is answered RspI from the queue without a bank access.
+Other snoops are offered to their banks, at most one per cycle, and each bank holds at most one
+snoop from the time it is offered until its SRSP is sent. Queued snoops take turns in
+round-robin order and go ahead of a snoop that arrives in the same cycle. An arriving snoop is
+offered to its bank straight away when the bank is free, no older snoop holds it back and no
+queued snoop is offered in that cycle.
 
 A snoop waits while an older snoop to the same line is in the queue, both for its bank offer and
 for its SRSP, so the snoops to one line are answered in arrival order. The same holds for snoops

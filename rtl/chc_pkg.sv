@@ -37,7 +37,7 @@ package chc_pkg;
   localparam int unsigned RegionAddrWidth = WindowBaseWidth + RegionWidth;
 
   // link
-  localparam int unsigned SnoopTagWidth = 8;
+  localparam int unsigned SnoopTagWidth = 9;
   localparam int unsigned CreditWidth = 6;
   localparam int unsigned RspCreditsDefault = 8;
   localparam int unsigned FillCreditsDefault = 8;

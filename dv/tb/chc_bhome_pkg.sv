@@ -2,7 +2,7 @@
 `define CHC_SETS 256
 `endif
 
-package chc_home_pkg;
+package chc_bhome_pkg;
 
   import chc_pkg::*;
 
@@ -21,7 +21,7 @@ package chc_home_pkg;
 
   // checkers report through the home when there is one
   function automatic void tb_error(string msg);
-    if (chc_home::current != null) chc_home::current.report_error(msg);
+    if (chc_bhome::current != null) chc_bhome::current.report_error(msg);
     else $error("%s", msg);
   endfunction
 

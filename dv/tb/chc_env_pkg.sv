@@ -1,6 +1,6 @@
 package chc_env_pkg;
   import chc_pkg::*;
-  import chc_home_pkg::*;
+  import chc_bhome_pkg::*;
 
 `ifdef CHC_SETS
   localparam int unsigned TbSets = `CHC_SETS;

@@ -276,9 +276,9 @@ module chc_event_monitor
 
   always @(posedge clk_i) trace_cycle <= trace_cycle + 1;
 
-  function automatic void send(chc_home_pkg::rtl_event_e kind, int bank, int tracker, line_t line,
+  function automatic void send(chc_bhome_pkg::rtl_event_e kind, int bank, int tracker, line_t line,
                                bit write = 1'b0, bit fill = 1'b0, int count = 0, int banks = 0);
-    chc_home_pkg::rtl_event_t entry;
+    chc_bhome_pkg::rtl_event_t entry;
     entry.kind = kind;
     entry.cycle = trace_cycle;
     entry.bank = bank;
@@ -288,7 +288,7 @@ module chc_event_monitor
     entry.fill = fill;
     entry.count = count;
     entry.banks = banks;
-    chc_home_pkg::chc_rtl_trace::add(int'(u_dcc.instance_id_i), entry);
+    chc_bhome_pkg::chc_rtl_trace::add(int'(u_dcc.instance_id_i), entry);
   endfunction
 
   for (genvar b = 0; b < Banks; b++) begin : g_trace
@@ -304,32 +304,32 @@ module chc_event_monitor
         queued_fill.delete();
         queued_tracker.delete();
       end else begin
-        if (chc_home_pkg::chc_rtl_trace::enabled) begin
+        if (chc_bhome_pkg::chc_rtl_trace::enabled) begin
           if (u_dcc.g_bank[b].u_bank.fill_i.valid)
-            send(chc_home_pkg::RtlFillOffer, b, int'(u_dcc.g_bank[b].u_bank.fill_i.idx),
+            send(chc_bhome_pkg::RtlFillOffer, b, int'(u_dcc.g_bank[b].u_bank.fill_i.idx),
                  u_dcc.g_bank[b].u_bank.fill_i.line);
           if (u_dcc.g_bank[b].u_bank.fill_req && u_dcc.g_bank[b].u_bank.snp_take_o)
-            send(chc_home_pkg::RtlFillLost, b, int'(u_dcc.g_bank[b].u_bank.fill_i.idx),
+            send(chc_bhome_pkg::RtlFillLost, b, int'(u_dcc.g_bank[b].u_bank.fill_i.idx),
                  u_dcc.g_bank[b].u_bank.fill_i.line);
           if (u_dcc.g_bank[b].u_bank.fill_take_o)
-            send(chc_home_pkg::RtlFillStart, b, int'(u_dcc.g_bank[b].u_bank.fill_i.idx),
+            send(chc_bhome_pkg::RtlFillStart, b, int'(u_dcc.g_bank[b].u_bank.fill_i.idx),
                  u_dcc.g_bank[b].u_bank.fill_i.line);
           if (u_dcc.g_bank[b].u_bank.snp_take_o)
-            send(chc_home_pkg::RtlSnoopStart, b, -1, u_dcc.g_bank[b].u_bank.snp_i.line);
+            send(chc_bhome_pkg::RtlSnoopStart, b, -1, u_dcc.g_bank[b].u_bank.snp_i.line);
           if (u_dcc.g_bank[b].u_bank.u_decide.is_fill)
-            send(chc_home_pkg::RtlFillDecide, b,
+            send(chc_bhome_pkg::RtlFillDecide, b,
                  int'(u_dcc.g_bank[b].u_bank.u_decide.op_i.fill_idx),
                  u_dcc.g_bank[b].u_bank.u_decide.op_i.line);
           if (u_dcc.g_bank[b].u_bank.u_decide.trk_update_o.cmd == TrkAppend)
-            send(chc_home_pkg::RtlMerge, b, int'(u_dcc.g_bank[b].u_bank.u_decide.trk_update_o.idx),
+            send(chc_bhome_pkg::RtlMerge, b, int'(u_dcc.g_bank[b].u_bank.u_decide.trk_update_o.idx),
                  u_dcc.g_bank[b].u_bank.u_decide.op_i.line,
                  u_dcc.g_bank[b].u_bank.u_decide.op_i.write);
           if (u_dcc.g_bank[b].u_bank.s4_valid_q && u_dcc.g_bank[b].u_bank.s4_q.rsp)
-            send(chc_home_pkg::RtlRspPush, b, int'(u_dcc.g_bank[b].u_bank.s4_q.fill_idx),
+            send(chc_bhome_pkg::RtlRspPush, b, int'(u_dcc.g_bank[b].u_bank.s4_q.fill_idx),
                  u_dcc.g_bank[b].u_bank.s4_q.line, 1'b0, u_dcc.g_bank[b].u_bank.s4_q.fill,
                  int'(u_dcc.g_bank[b].u_bank.s4_q.rsp_count));
           if (u_dcc.rsp_valid[b] && queued_fill.size() != 0 && queued_fill[0] && others != '0)
-            send(chc_home_pkg::RtlRspMeet, b, queued_tracker[0], '0, 1'b0, 1'b1, 0, int'(others));
+            send(chc_bhome_pkg::RtlRspMeet, b, queued_tracker[0], '0, 1'b0, 1'b1, 0, int'(others));
         end
 
         // the queue is followed at all times, so that it is right when a test enables the trace

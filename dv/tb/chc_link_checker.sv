@@ -1,6 +1,6 @@
 module chc_link_checker
   import chc_pkg::*;
-  import chc_home_pkg::*;
+  import chc_bhome_pkg::*;
 #(
     parameter int Instance = 0,
     parameter int unsigned RspCredits = RspCreditsDefault,
@@ -20,7 +20,7 @@ module chc_link_checker
   endfunction
 
   function automatic bit stray_allowed();
-    return chc_home::current != null && chc_home::current.stray_rsp[Instance];
+    return chc_bhome::current != null && chc_bhome::current.stray_rsp[Instance];
   endfunction
 
   // credits held by each sender
@@ -32,11 +32,11 @@ module chc_link_checker
   int snp_credits;
 
   function automatic int home_limit(string channel);
-    if (chc_home::current == null) return 1 << 30;
+    if (chc_bhome::current == null) return 1 << 30;
     case (channel)
-      "REQ":   return chc_home::current.cfg.req_credits;
-      "EDAT":  return chc_home::current.cfg.edat_credits;
-      default: return chc_home::current.cfg.srsp_credits;
+      "REQ":   return chc_bhome::current.cfg.req_credits;
+      "EDAT":  return chc_bhome::current.cfg.edat_credits;
+      default: return chc_bhome::current.cfg.srsp_credits;
     endcase
   endfunction
 
@@ -78,7 +78,7 @@ module chc_link_checker
 
   // a message that a test sends on purpose to a free tracker or entry
   function automatic bit stray();
-    return chc_home::current != null && chc_home::current.link[Instance].stray_rsp;
+    return chc_bhome::current != null && chc_bhome::current.link[Instance].stray_rsp;
   endfunction
 
   // line requests by tracker and evictions by table entry, until answered

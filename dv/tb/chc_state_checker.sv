@@ -1,6 +1,6 @@
 module chc_state_checker
   import chc_pkg::*;
-  import chc_home_pkg::*;
+  import chc_bhome_pkg::*;
 #(
     parameter int unsigned Sets = SetsDefault,
     parameter int unsigned Instances = 4,
@@ -40,8 +40,8 @@ module chc_state_checker
       if (states[inst].exists(line))
         text = {text, $sformatf(" instance %0d %s", inst, states[inst][line].name())};
     end
-    if (chc_home::current != null && chc_home::current.host_state(line) != StI)
-      text = {text, $sformatf(" host %s", chc_home::current.host_state(line).name())};
+    if (chc_bhome::current != null && chc_bhome::current.host_state(line) != StI)
+      text = {text, $sformatf(" host %s", chc_bhome::current.host_state(line).name())};
     return text;
   endfunction
 
@@ -55,7 +55,7 @@ module chc_state_checker
       if (states[inst][line] inside {StE, StM}) writers++;
       else if (states[inst][line] == StS) readers++;
     end
-    if (chc_home::current != null) host = chc_home::current.host_state(line);
+    if (chc_bhome::current != null) host = chc_bhome::current.host_state(line);
     if (host inside {StE, StM}) writers++;
     else if (host == StS) readers++;
     // each line is reported once, at the first cycle it breaks the rule
@@ -90,7 +90,7 @@ module chc_state_checker
 
   always @(posedge clk_i) begin
     line_t touched[$];
-    if (chc_home::current != null) chc_home::current.watch_host = 1;
+    if (chc_bhome::current != null) chc_bhome::current.watch_host = 1;
 
     for (int inst = 0; inst < Instances; inst++) begin
       if (rst_ni[inst] !== 1'b1) begin
@@ -107,9 +107,9 @@ module chc_state_checker
       end
     end
 
-    if (chc_home::current != null) begin
-      while (chc_home::current.host_touched.size() != 0)
-      touched.push_back(chc_home::current.host_touched.pop_front());
+    if (chc_bhome::current != null) begin
+      while (chc_bhome::current.host_touched.size() != 0)
+      touched.push_back(chc_bhome::current.host_touched.pop_front());
     end
     foreach (touched[i]) check_line(touched[i]);
 

@@ -10,7 +10,7 @@ module chc_tb_top;
   timeunit 1ns; timeprecision 1ps;
 
   import chc_pkg::*;
-  import chc_home_pkg::*;
+  import chc_bhome_pkg::*;
   import chc_env_pkg::*;
 
   localparam int unsigned Sets = `CHC_SETS;
@@ -146,7 +146,7 @@ module chc_tb_top;
 
   virtual chc_link_if link_vif[Instances];
   virtual chc_axi_if axi_vif[Instances];
-  chc_home home;
+  chc_bhome home;
   chc_env env;
   string test_name = "none";
   int unsigned seed = 1;

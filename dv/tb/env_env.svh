@@ -71,7 +71,7 @@ endclass
 
 class chc_env;
   virtual chc_axi_if axi[Devices];
-  chc_home home;
+  chc_bhome home;
   chc_model model;
   chc_axi_agent agent[Devices];
   chc_env_observer observer;
@@ -91,7 +91,7 @@ class chc_env;
   int unsigned prune_period = 64;
   longint drain_limit = 200000;
 
-  function new(virtual chc_axi_if axi[Devices], chc_home home);
+  function new(virtual chc_axi_if axi[Devices], chc_bhome home);
     this.axi = axi;
     this.home = home;
     model = new(home);

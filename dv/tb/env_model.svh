@@ -47,7 +47,7 @@ class chc_model;
   chc_line_rec lines[line_t];
   chc_line_rec touched[line_t];
   chc_read_obs_t pending[$];
-  chc_home home;
+  chc_bhome home;
   longint now;
   window_base_t hbm_base;
   owner_t owners[Devices][Regions];
@@ -62,7 +62,7 @@ class chc_model;
   int unsigned max_errors_shown = 20;
   string first_error;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     this.home = home;
     foreach (home_owner[r]) home_owner[r] = OwnerHome;
     foreach (owners[i, r]) owners[i][r] = OwnerHome;

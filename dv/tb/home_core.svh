@@ -1,16 +1,16 @@
 typedef class chc_hbm_model;
 
-class chc_home;
+class chc_bhome;
 
   // the one home of the testbench, for the checkers
-  static chc_home current;
+  static chc_bhome current;
 
   virtual chc_link_if vif[Devices];
   virtual chc_hbm_if hbm_vif;
   chc_home_cfg cfg;
   chc_mem mem;
   chc_hbm_model hbm;
-  chc_home_link link[Devices];
+  chc_bhome_link link[Devices];
   chc_home_observer observers[$];
   chc_cluster_api cluster;
 

@@ -65,7 +65,7 @@ virtual class chc_err_test extends chc_own_test;
   longint tracker_busy[Devices][Trackers];
   longint entry_busy[Devices][TableEntries];
 
-  function new(chc_home home, string name);
+  function new(chc_bhome home, string name);
     super.new(home, name);
   endfunction
 
@@ -320,7 +320,7 @@ class chc_test_err_first_cause extends chc_err_test;
   bit write_done[$];
   bit write_err[$];
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "err_first_cause");
   endfunction
 
@@ -796,7 +796,7 @@ virtual class chc_err_burst_test extends chc_err_test;
   data_t last_data[$];
   line_t burst_lines[$];
 
-  function new(chc_home home, string name);
+  function new(chc_bhome home, string name);
     super.new(home, name);
   endfunction
 
@@ -979,7 +979,7 @@ endclass
 // beats of one burst, and R and B of different IDs, that meet several SLVERR causes
 class chc_test_err_burst_causes extends chc_err_burst_test;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "err_burst_causes");
   endfunction
 
@@ -1285,7 +1285,7 @@ class chc_test_err_apb_flip extends chc_err_test;
   int dev;
   int unsigned refusals_while_busy;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "err_apb_flip");
   endfunction
 
@@ -1527,7 +1527,7 @@ class chc_test_err_addr extends chc_err_burst_test;
 
   int unsigned checked;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "err_addr");
   endfunction
 
@@ -1694,7 +1694,7 @@ class chc_test_err_exclusive extends chc_err_burst_test;
 
   int unsigned exclusive_beats;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "err_exclusive");
   endfunction
 
@@ -1825,7 +1825,7 @@ class chc_test_err_write_beats extends chc_err_burst_test;
   int unsigned okay_beats_read;
   int unsigned failed_beats_read;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "err_write_beats");
   endfunction
 
@@ -1953,7 +1953,7 @@ class chc_test_err_flip_count extends chc_err_test;
 
   localparam int Victims = 2;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "err_flip_count");
   endfunction
 
@@ -2106,7 +2106,7 @@ class chc_test_err_failed_miss extends chc_err_burst_test;
   int unsigned next_id;
   int round_index;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "err_failed_miss");
   endfunction
 
@@ -2414,7 +2414,7 @@ class chc_test_err_failed_miss extends chc_err_burst_test;
 
 endclass
 
-function automatic chc_home_test chc_err_test_create(string name, chc_home home);
+function automatic chc_home_test chc_err_test_create(string name, chc_bhome home);
   case (name)
     "err_first_cause": begin
       chc_test_err_first_cause t = new(home);

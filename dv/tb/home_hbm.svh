@@ -20,7 +20,7 @@ class chc_hbm_model;
   } read_rsp_t;
 
   virtual chc_hbm_if vif;
-  chc_home home;
+  chc_bhome home;
   chc_home_cfg cfg;
   chc_mem mem;
   longint cycle_count;
@@ -52,7 +52,7 @@ class chc_hbm_model;
   axi_w_t w_last[Ports];
   axi_ax_t ar_last[Ports];
 
-  function new(virtual chc_hbm_if vif, chc_home home);
+  function new(virtual chc_hbm_if vif, chc_bhome home);
     this.vif  = vif;
     this.home = home;
     this.cfg  = home.cfg;

@@ -1,11 +1,11 @@
-typedef class chc_home;
+typedef class chc_bhome;
 
 // the home's end of one device link
-class chc_home_link;
+class chc_bhome_link;
 
   int dev;
   virtual chc_link_if vif;
-  chc_home home;
+  chc_bhome home;
   chc_home_cfg cfg;
 
   bit active;
@@ -50,6 +50,7 @@ class chc_home_link;
   bit stray_rsp;
 
   // snoops in flight, by home snoop tag
+  localparam int unsigned SnoopTags = 1 << SnoopTagWidth;
   chc_home_snoop snoops[int];
   int unsigned next_tag;
 
@@ -61,7 +62,7 @@ class chc_home_link;
   longint unsigned sent_fdat;
   longint unsigned sent_snp;
 
-  function new(int dev, virtual chc_link_if vif, chc_home home, chc_home_cfg cfg);
+  function new(int dev, virtual chc_link_if vif, chc_bhome home, chc_home_cfg cfg);
     this.dev  = dev;
     this.vif  = vif;
     this.home = home;
@@ -370,10 +371,10 @@ class chc_home_link;
   endfunction
 
   function snp_tag_t alloc_tag();
-    for (int i = 0; i < 256; i++) begin
-      int tag = (next_tag + i) % 256;
+    for (int i = 0; i < SnoopTags; i++) begin
+      int tag = (next_tag + i) % SnoopTags;
       if (!snoops.exists(tag)) begin
-        next_tag = (tag + 1) % 256;
+        next_tag = (tag + 1) % SnoopTags;
         return snp_tag_t'(tag);
       end
     end

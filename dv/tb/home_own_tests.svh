@@ -79,7 +79,7 @@ virtual class chc_own_test extends chc_home_test;
   realtime access_time[Devices];
   bit watching;
 
-  function new(chc_home home, string name);
+  function new(chc_bhome home, string name);
     super.new(home, name);
   endfunction
 
@@ -505,7 +505,7 @@ endclass
 // every register of the map: reset values, access types, refusals, errors and the interrupt
 class chc_test_own_regs extends chc_own_test;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "own_regs");
   endfunction
 
@@ -892,7 +892,7 @@ endclass
 // snoop responses that meet at the link, and snoops answered without a lookup
 class chc_test_own_snoops extends chc_own_test;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "own_snoops");
   endfunction
 
@@ -1144,7 +1144,7 @@ endclass
 // hbm read errors answer every request of the tracker, write errors set the sticky status
 class chc_test_own_hbm_errors extends chc_own_test;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "own_hbm_errors");
   endfunction
 
@@ -1287,7 +1287,7 @@ endclass
 // a flip while every tracker is busy and reads and writes of the region wait to be replayed
 class chc_test_own_replay_flip extends chc_own_test;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "own_replay_flip");
   endfunction
 
@@ -1388,7 +1388,7 @@ endclass
 // a release while long read bursts to the region are in flight and dirty lines remain
 class chc_test_own_inflight_flip extends chc_own_test;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "own_inflight_flip");
   endfunction
 
@@ -1541,7 +1541,7 @@ class chc_test_own_inflight_flip extends chc_own_test;
 
 endclass
 
-function automatic chc_home_test chc_own_test_create(string name, chc_home home);
+function automatic chc_home_test chc_own_test_create(string name, chc_bhome home);
   case (name)
     "own_regs": begin
       chc_test_own_regs t = new(home);

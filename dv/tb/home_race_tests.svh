@@ -118,14 +118,14 @@ endclass
 // link messages and tag writes of every instance, in cycles counted here
 class chc_race_monitor;
 
-  chc_home home;
+  chc_bhome home;
   longint now;
   bit recording;
   chc_race_event events[Devices][$];
   line_t way_line[Devices][longint];
   line_state_e way_state[Devices][longint];
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     this.home = home;
   endfunction
 
@@ -311,7 +311,7 @@ virtual class chc_race_test extends chc_home_test;
   data_t latest[line_t];
   int inst;
 
-  function new(chc_home home, string name);
+  function new(chc_bhome home, string name);
     super.new(home, name);
     monitor = new(home);
   endfunction
@@ -583,7 +583,7 @@ class chc_test_race_snoop_evict extends chc_race_test;
     return in_burst ? "race_snoop_burst" : "race_snoop_evict";
   endfunction
 
-  function new(chc_home home, bit in_burst);
+  function new(chc_bhome home, bit in_burst);
     super.new(home, test_name(in_burst));
     this.in_burst = in_burst;
   endfunction
@@ -802,7 +802,7 @@ class chc_test_race_pending_wb extends chc_race_test;
 
   int reached;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "race_pending_wb");
   endfunction
 
@@ -971,7 +971,7 @@ class chc_test_race_wback_miss extends chc_race_test;
   longint read_to_tag;
   int hits;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "race_wback_miss");
   endfunction
 
@@ -1075,7 +1075,7 @@ class chc_test_race_merge_fill extends chc_race_test;
 
   int reached;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "race_merge_fill");
   endfunction
 
@@ -1306,7 +1306,7 @@ endclass
 // snoops answered while the instance has no request credit and its evictions wait for one
 class chc_test_race_credit_drain extends chc_race_test;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "race_credit_drain");
   endfunction
 
@@ -1467,7 +1467,7 @@ endclass
 // every tracker busy, and snoops to trackers that have their GO but not their data
 class chc_test_race_granted_snoop extends chc_race_test;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "race_granted_snoop");
   endfunction
 
@@ -1614,7 +1614,7 @@ endclass
 // a fill answering five reads of one tracker while the other banks hit, under R backpressure
 class chc_test_race_secondaries extends chc_race_test;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "race_secondaries");
   endfunction
 
@@ -1788,7 +1788,7 @@ class chc_test_race_fill_snoop extends chc_race_test;
 
   int reached;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "race_fill_snoop");
   endfunction
 
@@ -1926,7 +1926,7 @@ class chc_test_race_go_err extends chc_race_test;
 
   int reached;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "race_go_err");
   endfunction
 
@@ -2027,7 +2027,7 @@ class chc_test_race_stray_msgs extends chc_race_test;
 
   int seen;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "race_stray_msgs");
   endfunction
 
@@ -2302,7 +2302,7 @@ class chc_test_race_local_snoop extends chc_race_test;
   localparam logic [ApbAddrWidth-1:0] FlipCtrl = 12'h010;
   localparam logic [ApbAddrWidth-1:0] FlipStatus = 12'h014;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "race_local_snoop");
   endfunction
 
@@ -2383,7 +2383,7 @@ class chc_test_race_write_fill_edge extends chc_race_test;
   // writes that joined their tracker, by cycles from the write's decide to the fill's decide
   int merged_at[int];
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "race_write_fill_edge");
   endfunction
 
@@ -2543,7 +2543,7 @@ class chc_test_race_write_evict extends chc_race_test;
   longint write_to_tag;
   int close[3];
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "race_write_evict");
   endfunction
 
@@ -2665,7 +2665,7 @@ class chc_test_race_write_evict extends chc_race_test;
 
 endclass
 
-task chc_home::run_race_test(string name, output bit handled);
+task chc_bhome::run_race_test(string name, output bit handled);
   chc_home_test test;
   handled = 1;
   case (name)

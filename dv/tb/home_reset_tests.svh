@@ -4,16 +4,16 @@ class chc_test_reset_snoop extends chc_home_test;
   snp_op_e op;
   int unsigned cases;
 
-  function new(chc_home home, string name, snp_op_e op);
+  function new(chc_bhome home, string name, snp_op_e op);
     super.new(home, name);
     this.op = op;
   endfunction
 
-  function string point_name(chc_home::reset_point_e point);
+  function string point_name(chc_bhome::reset_point_e point);
     case (point)
-      chc_home::AtSnoopSent: return "snoop sent";
-      chc_home::AtResponseDriven: return "response on the link";
-      chc_home::AtResponseSampled: return "response sampled";
+      chc_bhome::AtSnoopSent: return "snoop sent";
+      chc_bhome::AtResponseDriven: return "response on the link";
+      chc_bhome::AtResponseSampled: return "response sampled";
       default: return "response taken";
     endcase
   endfunction
@@ -28,7 +28,7 @@ class chc_test_reset_snoop extends chc_home_test;
     while (home.reset_request[dev] != 0 || home.reset_hold[dev] != 0) home.wait_cycles(1);
   endtask
 
-  task run_case(int index, bit dirty, chc_home::reset_point_e point, int delay);
+  task run_case(int index, bit dirty, chc_bhome::reset_point_e point, int delay);
     int target = $urandom_range(Devices - 1);
     int holder = (target + 1 + $urandom_range(Devices - 2)) % Devices;
     addr_t addr = host_line(1024 + index * 37);
@@ -148,11 +148,11 @@ class chc_test_reset_snoop extends chc_home_test;
     end
 
     for (int dirty = 0; dirty < 2; dirty++) begin
-      run_case(index++, dirty, chc_home::AtSnoopSent, 1);
-      run_case(index++, dirty, chc_home::AtSnoopSent, 3);
-      run_case(index++, dirty, chc_home::AtResponseDriven, 0);
-      run_case(index++, dirty, chc_home::AtResponseSampled, 0);
-      run_case(index++, dirty, chc_home::AtResponseTaken, 0);
+      run_case(index++, dirty, chc_bhome::AtSnoopSent, 1);
+      run_case(index++, dirty, chc_bhome::AtSnoopSent, 3);
+      run_case(index++, dirty, chc_bhome::AtResponseDriven, 0);
+      run_case(index++, dirty, chc_bhome::AtResponseSampled, 0);
+      run_case(index++, dirty, chc_bhome::AtResponseTaken, 0);
     end
     $display("%s: %0d of %0d cases done", name, cases, index);
     home.print_stats();
@@ -160,7 +160,7 @@ class chc_test_reset_snoop extends chc_home_test;
 
 endclass
 
-function automatic chc_home_test chc_reset_test_create(string name, chc_home home);
+function automatic chc_home_test chc_reset_test_create(string name, chc_bhome home);
   case (name)
     "reset_snoop_inv": begin
       chc_test_reset_snoop t = new(home, name, SnpInv);

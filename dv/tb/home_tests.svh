@@ -1,10 +1,10 @@
 virtual class chc_home_test;
 
-  chc_home home;
+  chc_bhome home;
   chc_cluster_api cluster;
   string name;
 
-  function new(chc_home home, string name);
+  function new(chc_bhome home, string name);
     this.home = home;
     this.cluster = home.cluster;
     this.name = name;
@@ -96,7 +96,7 @@ endclass
 // a snoop that meets no conflict is answered within 12 cycles
 class chc_test_snoop_latency extends chc_home_test;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "snoop_latency");
   endfunction
 
@@ -179,7 +179,7 @@ class chc_test_reset_one_instance extends chc_home_test;
 
   bit host_running;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "reset_one_instance");
   endfunction
 
@@ -190,7 +190,7 @@ class chc_test_reset_one_instance extends chc_home_test;
       dir_entry_t entry;
       for (int tries = 0; tries < 8; tries++) begin
         entry = home.dir_of(line_of(addr));
-        if (chc_home::holds(entry, victim)) break;
+        if (chc_bhome::holds(entry, victim)) break;
         addr = hot[$urandom_range(hot.size()-1)];
       end
       case ($urandom_range(
@@ -294,7 +294,7 @@ endclass
 // snoop responses drain while the instance has no request credit
 class chc_test_credit_exhaustion extends chc_home_test;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "credit_exhaustion");
   endfunction
 
@@ -335,7 +335,7 @@ class chc_test_credit_exhaustion extends chc_home_test;
     // every line that the directory still gives the instance costs one snoop
     answered = home.link[dev].got_srsp;
     foreach (held[i]) begin
-      if (chc_home::holds(home.dir_of(line_of(held[i])), dev)) expected++;
+      if (chc_bhome::holds(home.dir_of(line_of(held[i])), dev)) expected++;
       case (i % 3)
         0: host_check_read(held[i], 1'b0, value[i], "shared read with no request credit");
         1: host_check_read(held[i], 1'b1, value[i], "probe with no request credit");
@@ -365,7 +365,7 @@ endclass
 // host agent traffic on the clusters' hot set
 class chc_test_host_hotset extends chc_home_test;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "host_hotset");
   endfunction
 
@@ -423,7 +423,7 @@ class chc_test_region_flip extends chc_home_test;
   localparam logic [ApbAddrWidth-1:0] FlipCount = 12'h018;
   localparam logic [ApbAddrWidth-1:0] Owner0 = 12'h200;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home, "region_flip");
   endfunction
 
@@ -605,7 +605,7 @@ endclass
 // the owner of a region is reset in mid-traffic, and a flip starts as its reset ends
 class chc_test_reset_region_owner extends chc_test_region_flip;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home);
     name = "reset_region_owner";
   endfunction
@@ -694,7 +694,7 @@ class chc_test_flip_window extends chc_test_region_flip;
 
   bit flip_over;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home);
     name = "flip_window";
   endfunction
@@ -793,7 +793,7 @@ endclass
 // partly issued, and new bursts to the region arrive during the flip
 class chc_test_flip_bursts extends chc_test_region_flip;
 
-  function new(chc_home home);
+  function new(chc_bhome home);
     super.new(home);
     name = "flip_bursts";
   endfunction
@@ -881,7 +881,7 @@ class chc_test_flip_bursts extends chc_test_region_flip;
 
 endclass
 
-task chc_home::run_home_test(string name, output bit handled);
+task chc_bhome::run_home_test(string name, output bit handled);
   chc_home_test test;
   run_race_test(name, handled);
   if (handled) return;

@@ -1,7 +1,7 @@
 chc_link_if.sv
 chc_hbm_if.sv
 chc_axi_if.sv
-chc_home_pkg.sv
+chc_bhome_pkg.sv
 chc_env_pkg.sv
 chc_link_checker.sv
 chc_state_checker.sv
