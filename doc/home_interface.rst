@@ -126,7 +126,7 @@ channels from registers.
    * - ``dev_edat_valid_i``, ``dev_edat_msg_i``
      - in
      - 1, ``dat_msg_t`` (518)
-     - Eviction data, valid in the same cycle as its DirtyEvict.
+     - Eviction data, valid in the same cycle as its DirtyEvict and with its tag.
    * - ``dev_edat_credit_o``
      - out
      - 1
@@ -167,8 +167,8 @@ channels from registers.
      - in
      - 1
      - The device's ``link_active_o``. It falls when the device's reset is asserted and rises
-       after the device's init walk. The home registers it in one flop before use, so the
-       system must assert and release each device's reset synchronously to ``clk_i``.
+       after the device's init walk. The home uses it without a synchronizer, so the system
+       must assert and release each device's reset synchronously to ``clk_i``.
 
 Host AXI4 slave
 ---------------
@@ -196,8 +196,8 @@ Host AXI4 slave
    * - ``host_w_ready_o``
      - out
      - 1
-     - Low in reset and during the init walk. Can stay low until the AW of the beat's write has
-       been accepted.
+     - Low in reset and during the init walk. Low until the AW of the beat's write has been
+       accepted, and high one cycle after that AW at the earliest.
    * - ``host_b_valid_o``, ``host_b_o``
      - out
      - 1, ``axi_b_t`` (8)
@@ -321,7 +321,8 @@ APB4 slave and interrupt
    * - ``irq_o``
      - out
      - 1
-     - Driven from flops. High while ``IRQ_STATUS`` and ``IRQ_ENABLE`` have a bit set in common.
+     - Driven from flops. High while ``IRQ_STATUS`` and ``IRQ_ENABLE`` have a bit set in common,
+       except that a write of ``IRQ_ENABLE`` reaches ``irq_o`` one cycle after the register.
        Low in reset.
 
 Structures
@@ -375,12 +376,13 @@ Credits
      - The home sends only while it holds a credit and spends one per message. A GO needs an
        RSP and an FDAT credit in the same cycle.
 
-The home returns its initial credits, one pulse per cycle on each of the three channels, once
-the init walk has ended, ``dev_link_active_i`` of the device is high, and any directory walk of
-the device (given under Reset) has ended. Credits owed for later messages queue behind the
-initial ones, and none leave before the initial return. While ``dev_link_active_i`` is low the
-home drops all messages and credit pulses that arrive from the device and holds zero credits
-toward it. Once it is high, the home counts the credits that the device returns.
+The home returns its initial credits, one pulse per cycle on each of the three channels, once the
+init walk has ended, ``dev_link_active_i`` of the device is high, and any directory walk of the
+device (given under Reset) has ended. Credits owed for later messages queue behind the initial ones,
+and none leave before the initial return. While ``dev_link_active_i`` is low the home drops all
+messages and credit pulses that arrive from the device and holds zero credits toward it. From the
+cycle after the first cycle in which it is low, the home drives no message and no credit pulse
+toward the device. Once it is high, the home counts the credits that the device returns.
 
 A message that cannot enter a transaction (its slice's table is full, or all ways of its filter set
 are locked) keeps its buffer and its credit. Later messages from the same device to the same slice
@@ -391,8 +393,9 @@ Messages from a device
 ----------------------
 
 The home keeps the REQ messages of each device to each slice in arrival order. A DirtyEvict must
-arrive with its EDAT beat in the same cycle. The home accepts RdOwn from a device that the filter
-holds as a sharer. SRSP messages are routed by the slice field of their tag.
+arrive with its EDAT beat in the same cycle, and the beat must carry the tag of the DirtyEvict. The
+home accepts RdOwn from a device that the filter holds as a sharer. SRSP messages are routed by the
+slice field of their tag.
 
 The messages below are unexpected. Each is dropped and recorded as a protocol error of its device
 (see Registers), and the credits that it used are returned.
@@ -405,10 +408,11 @@ The messages below are unexpected. Each is dropped and recorded as a protocol er
      - Outcome
    * - REQ with opcode 6 or 7
      - Dropped.
-   * - EDAT beat with no DirtyEvict in its cycle
+   * - EDAT beat with no DirtyEvict of its tag in its cycle
      - Dropped. A CleanEvict or request in the same cycle is served.
-   * - DirtyEvict with no EDAT beat in its cycle
-     - Dropped, so no WbAck is sent.
+   * - DirtyEvict with no EDAT beat of its tag in its cycle
+     - Dropped, so no WbAck is sent. With a beat of another tag in its cycle, the beat is dropped
+       too and both errors are recorded.
    * - SRSP whose transaction has no snoop outstanding to the device
      - Dropped. This includes the tag of a free transaction and a second response to one snoop.
    * - RdShared from a device that the filter holds, or RdOwn from the device that the filter
@@ -571,11 +575,11 @@ All other transfers are answered OKAY. The port returns neither EXOKAY nor DECER
 Ordering
 --------
 
-R beats of one ID are returned in the order in which their ARs were accepted, and B responses of
-one ID in the order in which their writes were accepted. Their order across IDs is free. A write
-counts as accepted in the cycle of its later handshake, AW or its last W beat. Reads and writes to
-one line are performed in the order in which the port accepted them, and a write accepted in the
-same cycle as a read counts as older.
+R beats of one ID are returned in the order in which their ARs were accepted, and B responses of one
+ID in the order in which their writes were accepted. Their order across IDs is free. A write counts
+as accepted in the cycle of its last W beat, which the port takes only after the write's AW. Reads
+and writes to one line are performed in the order in which the port accepted them, and a write
+accepted in the same cycle as a read counts as older.
 
 Up to 32 reads and 32 writes are outstanding. Because read return space is reserved when the AR is
 accepted, a master that holds R back delays only its own reads.
@@ -799,7 +803,9 @@ Fields
      - [11:8]
      - ``WALK``
      - RO
-     - Bit *d* is set while the directory walk of device *d* is running.
+     - Bit *d* is set from the cycle after ``ACTIVE`` bit *d* falls until the directory walk of
+       device *d* has ended, also while it waits behind the walk of another device. A fall before
+       ``INIT_DONE`` needs no walk and sets nothing.
    * - ``LINK_STATE``
      - [16]
      - ``INIT_DONE``
@@ -879,7 +885,7 @@ Fields
      - [1]
      - ``WALK_DONE``
      - W1C, RW
-     - Set when the directory walk of a device ends.
+     - Set when a bit of ``LINK_STATE.WALK`` falls.
    * - ``OWNERn``
      - [4j+2:4j]
      - ``OWNER``
@@ -903,11 +909,11 @@ Errors and interrupts
      - zero
    * - 1
      - ``ErrEdatOrphan``
-     - EDAT beat with no DirtyEvict in its cycle
+     - EDAT beat with no DirtyEvict of its tag in its cycle
      - zero
    * - 2
      - ``ErrEvictNoData``
-     - DirtyEvict with no EDAT beat in its cycle
+     - DirtyEvict with no EDAT beat of its tag in its cycle
      - the line of the DirtyEvict
    * - 3
      - ``ErrSrspUnexpected``
@@ -1070,7 +1076,7 @@ specification as follows.
   has issued completes, and a DirtyEvict whose write has not been issued is lost.
 * Each snoop to *d*, outstanding or new, counts as answered RspI at once.
 * The regions owned by *d* return to the home, and a claim or release of *d* in progress is
-  abandoned without RegionAck.
+  abandoned without RegionAck. Recalls that the claim has started run to their end.
 * From the cycle after the fall until the directory walk of *d* ends, the home treats the
   presence bits of *d* as clear. No request of another agent waits on *d*, however long its
   reset lasts.

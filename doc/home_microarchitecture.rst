@@ -16,12 +16,13 @@ The operations on one line are therefore ordered by the order in which they reac
      - Contents
    * - Device link
      - ``chc_home_link`` (4)
-     - Receive registers, REQ and EDAT buffers split by slice, SRSP routing, credit returns, RSP
-       and SNP send arbiters, credit counters toward the device, ``link_active`` handling
+     - Receive registers, REQ lists per slice and for region messages, EDAT buffer, SRSP lists
+       per slice, credit returns, RSP and SNP send arbiters, credit counters toward the device,
+       ``link_active`` handling
    * - Host port
      - ``chc_home_host``
-     - AXI4 slave, burst checks, read return and write data buffers, per-slice operation queues,
-       per-ID response order
+     - AXI4 slave, burst checks, read and write tables, read return and write data buffers,
+       per-slice operation queues, per-ID response order
    * - Slice
      - ``chc_home_slice`` (4)
      - Intake arbiter, snoop filter pipeline, transaction table, data buffer, snoop issue and
@@ -54,7 +55,7 @@ transaction (allocated, chained as a waiter, or answered at once). The pop frees
 returns a REQ credit, and an EDAT credit for a DirtyEvict. The next head can be valid in the next
 cycle. A message that cannot be placed is not popped and stays at the head. The link ignores a pop
 while valid is low, and it discards all buffered messages of its device, without credit returns,
-when ``link_active_i`` falls.
+in the cycle in which ``active_o`` falls.
 
 Region messages leave the link on ``region_valid_o`` with valid and ready, and the transfer
 returns a REQ credit. RegionAck comes back as RSP source 4, never with data.
@@ -79,7 +80,8 @@ the four slices and the region unit, and only with an RSP credit and, for data, 
 A slice offers one snoop at a time with a mask of devices. Each link named in the mask competes,
 link *d* grants one slice per cycle round-robin while it holds an SNP credit, and the slice clears
 bit *d* of the mask after that grant. The message is stable while valid. While a link is inactive
-it grants each offer at once and drops it, and a slice does not wait on a device that is down.
+it grants one offer per cycle, round robin and without credit, and drops it. An offer therefore
+waits at most four cycles, and a slice does not wait on a device that is down.
 
 Host operations
 ---------------
@@ -94,7 +96,9 @@ Owner lookup
 ------------
 
 Each slice drives a line on ``owner_line_o`` in S1 and registers the owner that the region unit
-returns in the same cycle from its flops. A line outside the window returns the home.
+returns in the same cycle from its flops. A line outside the window returns the home. The region
+unit has one lookup port per slice and none for the host port, because the decide stage of the
+slice checks the owner for host accesses too.
 
 Walks
 -----
@@ -136,17 +140,18 @@ Devices going down
 
 The link registers ``link_active_i`` into ``active_o``, which the region unit and the registers use.
 ``dev_masked_o[d]`` rises in the cycle after ``active_o[d]`` falls, is high from reset until the
-init walk ends, and stays high until the directory walk of *d* has ended. While it is high, a slice
-treats the presence bits of *d* as clear in S2, answers as RspI at once each snoop to *d*,
-outstanding or new, and discards the transactions requested by *d*. Such a transaction still
-collects its snoops to others and writes their data to memory, sends nothing to *d*, and ends
-without its GO or WbAck. On the fall the region unit returns the regions of *d* to the home and
-abandons a claim or release of *d* in progress, whose RegionAck is dropped.
+cycle after the init walk ends, and stays high until two cycles after the last ``walk_done`` of the
+directory walk of *d*. While it is high, a slice treats the presence bits of *d* as clear in S2,
+answers as RspI at once each snoop to *d*, outstanding or new, and discards the transactions
+requested by *d*. Such a transaction still collects its snoops to others and writes their data to
+memory, sends nothing to *d*, and ends without its GO or WbAck. On the fall the region unit returns
+the regions of *d* to the home and abandons a claim or release of *d* in progress, whose RegionAck
+is dropped.
 
-``dev_ready_o[d]`` is high when the init walk has ended, ``active_o[d]`` is high and the walk of
-*d* has ended. The link returns its full initial credits, one pulse per cycle per channel, when
-``credits_enable_i`` rises, and none while it is low. Its counters of the device's RSP, FDAT and
-SNP credits are zero while inactive and then count the device's returns.
+``dev_ready_o[d]`` is high when the init walk has ended, ``active_o[d]`` is high and the walk of *d*
+has ended. The link returns its full initial credits, one pulse per cycle per channel, when
+``credits_enable_i`` rises while the link is up, and none while it is low. Its counters of the
+device's RSP, FDAT and SNP credits are zero while inactive and then count the device's returns.
 
 Events and errors
 -----------------
@@ -180,11 +185,13 @@ registers count the first four, and the rest are observation points for the test
    * - ``table_full``
      - An operation could not be placed because no entry was free.
 
-Each unit reports at most one error per cycle on ``err_o`` (``home_err_t`` with valid, cause,
-device and the byte address of the line, or of the region for region messages). A unit with two
-errors in one cycle reports the second in a later cycle. The links report reserved opcodes, orphan
-EDAT beats and DirtyEvicts without data. The slices report unexpected SRSPs, requests from a device
-already present, and memory errors. The region unit reports refused region messages.
+Each unit reports at most one error per cycle on ``err_o`` (``home_err_t`` with valid, cause, device
+and the byte address of the line, or of the region for region messages). A unit with two errors in
+one cycle reports the second in a later cycle. A link keeps one spill register for this and drops an
+error when two such cycles follow each other (Device link, Errors). The links report reserved
+opcodes, orphan EDAT beats and DirtyEvicts without data. The slices report unexpected SRSPs,
+requests from a device already present, and memory errors. The region unit reports refused region
+messages.
 
 
 Slice
@@ -326,73 +333,326 @@ Init walk
 After reset each slice writes all filter rows empty, one set per cycle from set 0, and raises
 ``init_done_o`` after the last write. It takes nothing from its intakes before. The home's init
 done is the AND of the four slices, and until it rises the host port accepts nothing, no credit
-is returned and all devices are masked.
+is returned and all devices are masked. The masks fall in the cycle after it rises.
 
 Claim walk
 ----------
 
-A claim changes the owner table in the cycle in which the region unit takes it from its queue.
-From then on, S2 of all slices sees the region as owned by the claiming device, also for woken
-waiters, which decide in their own S2. After four cycles the region unit sends one claim step per
-set to each slice, the slices in parallel, and repeats a set while the slice answers more. A line
-locked by a transaction decided before the claim is therefore recalled after that transaction
-ends. When all sets are clean and no slice reports a live transaction of the region, RegionAck is
-sent.
+A claim is decided in cycle *t*, in which the owner table is written. From the next cycle the
+lookups return the claiming device, and every operation that reaches S1 from then on, woken waiters
+included, decides against the new owner in its own S2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cycle
+     - Event
+   * - *t*
+     - Decision, owner table written
+   * - *t* + 1
+     - New owner seen by the lookups, ``claim_valid_o`` high
+   * - *t* + 5
+     - First claim step offered to each slice
+   * - End of the claim
+     - RegionAck register set, ``claim_valid_o`` low from the next cycle
+
+The four cycles before the first step let every S2 decision made with the old owner write its
+filter row. The RegionAck register is set in the first cycle in which the claim walk of every
+slice has ended, no claim step was answered in that cycle or the two before, and
+``claim_live_i`` is low for all slices. The three quiet cycles cover the registered live compare
+of the slices.
+
+Each slice is walked in passes over its sets in ascending order. The first pass covers every set.
+Each later pass covers the range from the first to the last set that answered ``walk_more_o`` in
+the pass before, and the walk of the slice ends after a pass with no such answer. A line locked
+by a transaction decided before the claim is therefore recalled after that transaction ends.
+
+When the claiming device goes down during the claim, no new claim step is offered. A step already
+offered stays valid until the slice takes it, and the steps in flight are answered.
+``claim_valid_o`` stays high until then, and no RegionAck is sent. The region returns to the home
+with the other regions of the device, and recall transactions that have started run to their end.
 
 Directory walk
 --------------
 
-When a device's link falls, the region unit sends one device step per set to each slice for that
-device. A step clears the device in all ways of the set, and one step can clear several devices.
-The walk ends after the last set of all slices, and the device's mask and ``LINK_STATE.WALK``
-fall then.
+When ``active_o`` of a device falls after the init walk has ended, the device is masked from the
+next cycle and waits for a directory walk. The walk sends one device step per set to each slice
+with the mask of the devices that it serves, and one step clears all of them. Devices that go
+down while a walk runs share the next walk. A device that goes down again during its own walk is
+walked once more. ``dev_masked_o`` and ``walk_busy_o`` of a device fall two cycles after the last
+``walk_done`` of its walk, and ``dev_ready_o`` rises in the same cycle if its link is active. A
+device that goes down before the init walk has ended needs no directory walk.
+
+Sharing and timing
+------------------
+
+The walk engine of each slice has a claim cursor and a device cursor and keeps one step in
+flight. When both walks have work, claim and device steps take turns. A claim step carries the
+region with no devices, and a device step carries the device mask with region zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 22 16 16
+
+   * - Walk
+     - Cycles
+     - ``SfSets`` = 2,048
+     - ``SfSets`` = 16
+   * - Claim walk with no line of the region, owner table write to RegionAck offered
+     - 4 x ``SfSets`` + 8
+     - 8,200
+     - 72
+   * - Directory walk, fall of ``active_o`` to ``dev_masked_o`` low
+     - 4 x ``SfSets`` + 3
+     - 8,195
+     - 67
+
+The figures assume four cycles per step, with each slice taking a step as soon as it is offered.
+When a claim walk and a device walk run together, each gets every other step. A busy slice that
+gives walk steps one slot in eight can add up to 7 cycles per step. Each extra claim pass costs 4
+cycles per set in its range.
 
 
 Device link
 ===========
 
-The link registers all channels on both sides. The REQ buffers are split by slice to keep a slice
-that cannot take a message from blocking the device's messages to the other slices. The EDAT buffer
-holds eight beats and pairs each with its DirtyEvict. The orphan and missing-data checks and the
-reserved opcode check act on the input registers. SRSP messages are routed to their slice by tag.
+The link is ``chc_home_link`` with three submodules. ``chc_home_link_lists`` keeps the linked
+lists of a buffer, ``chc_home_link_return`` holds the credits owed to the device of one channel
+and returns them, and ``chc_home_link_send`` holds the send arbiters, the credit counters toward
+the device and the output registers.
 
-The RSP and SNP arbiters grant one source per cycle each, round-robin, and only with the credits
-that the message needs. The credits owed to the device are held as counts per channel and leave at
-one pulse per cycle, and the initial credits are loaded into these counts when ``credits_enable_i``
-rises. While inactive, the link drops all messages and credit pulses from the device and grants and
-drops all offers toward it.
+Receiving
+---------
+
+All three input channels are registered, and the checks act on the receive registers. An EDAT
+beat pairs with the DirtyEvict in the REQ register of the same cycle only when their tags are
+equal. A DirtyEvict without such a beat is dropped as ``ErrEvictNoData``, and a beat without such
+a DirtyEvict as ``ErrEdatOrphan``. A pair with different tags therefore records both errors. A
+reserved opcode is dropped as ``ErrReservedOp``. A message that passes is written into its buffer
+at the end of the cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Buffer
+     - Entries
+     - Organization
+   * - REQ
+     - 16, flops, each a 51-bit message and a one-hot EDAT slot
+     - Five linked lists over one pool, one per slice and one for region messages. Any list can
+       hold all 16 entries.
+   * - EDAT
+     - 8 x 512, flops
+     - The slot is named in the entry of its DirtyEvict and freed when the slice pops that
+       DirtyEvict.
+   * - SRSP
+     - 8 x 524, flops
+     - Four linked lists over one pool, one per slice, chosen by tag bits [8:7].
+
+The head of each list is presented to its slice or to the region unit, and a DirtyEvict is
+presented with the data of its slot. A full slice therefore holds back only the messages of its
+own list.
+
+Credits
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Counter
+     - Bits
+     - Contents
+   * - REQ owed
+     - 5
+     - Credits owed to the device, 0 to 16
+   * - EDAT owed, SRSP owed
+     - 4 each
+     - Credits owed to the device, 0 to 8
+   * - RSP, FDAT and SNP held
+     - 4 each
+     - Credits of the device held by the link, at most 8
+
+A buffer is freed by a slice pop, a region transfer, a slice taking an SRSP or a dropped message.
+Each free is registered before it is added to the owed count, so that the pops of the slices
+reach only a flop, and the credit pulse leaves two cycles after the pop at the earliest. Owed
+credits leave one pulse per cycle on each channel. The initial credits are loaded into the owed
+counts on a rise of ``credits_enable_i`` while ``active_o`` and ``link_active_i`` are both high.
+A link that goes down and comes back must see the enable fall and rise again, which keeps every
+credit back until the directory walk of the device has ended.
+
+Sending
+-------
+
+The RSP arbiter grants one of the four slices and the region unit per cycle, round robin, with an
+RSP credit and, for a message with data, an FDAT credit. The SNP arbiter grants one slice per
+cycle while it holds an SNP credit. A granted message enters the output registers and leaves in
+the next cycle, and a GO leaves with its FDAT beat.
+
+Link state
+----------
+
+The link registers ``link_active_i`` into ``active_o`` and is inactive while ``active_o`` is low.
+In the cycle in which ``active_o`` falls, the outputs to the slices and the region unit drop, and
+the buffers are cleared at the end of that cycle. The credit counters toward the device are zero
+while the link is inactive. An inactive link grants one offer per cycle, round robin and without
+credit, and drops it, so a sender waits at most four cycles.
+
+The receive registers, the credit inputs and the output registers are also gated by
+``link_active_i`` itself. In the first cycle in which ``link_active_i`` is low, one cycle before
+``active_o`` falls, nothing from the device is received or counted, nothing is loaded into an
+output register, and the owed credits are cleared.
+
+Errors
+------
+
+The link reports at most one error per cycle on ``err_o``, from a register. A reserved opcode or a
+DirtyEvict without data can meet an orphan beat in one cycle, and the orphan error then waits in a
+spill register for the next cycle. When the next cycle also has two errors, one of them is
+dropped. The ``PROTOCOL`` bit of the device in ``ERR_STATUS`` is still set, because the other
+errors come from the same device. ``ErrEvictNoData`` carries the byte address of the line of the
+DirtyEvict, and ``ErrEdatOrphan`` carries zero.
 
 
 Host port
 =========
 
-The port checks ``len`` and ``size`` at AR and AW and answers a transfer that breaks them itself,
-without a slice operation. Each accepted read takes one of 32 slots of the read return buffer and
-each write one of 32 entries of the write data buffer, named by ``host_idx_t``. Operations go to
-the queue of their slice in acceptance order, with the write first in a same-cycle tie. Responses
-from the slices fill their slot or entry, and R and B leave per ID in acceptance order and in
-round-robin order across IDs. The port has no owner lookup, and a slice refuses an access to a
-device-owned line with an error response.
+The host port is ``chc_home_host`` with two submodules. ``chc_home_host`` holds the AXI4
+channels, the read and write tables and the 32 x 512 read return buffer. ``chc_home_host_order``
+keeps the per-ID response order, with one instance for reads and one for writes.
+``chc_home_host_issue`` holds the per-slice queues, the 32 x 576 write data buffer with the
+strobes, and the operation head register of each slice.
+
+Acceptance
+----------
+
+An access is legal when ``len`` is 0 and ``size`` is 6. The burst type, ``cache``, ``prot`` and
+the ``last`` flag of W do not matter, and a locked access is served as a normal one. The line is
+``addr[47:6]``, and an unaligned address is accepted. A read takes an entry of the read table, and
+with it a slot of the return buffer, at its AR handshake. A write takes an entry of the write
+table, and with it a slot of the write data buffer, at its AW handshake. Refused bursts take
+entries too. ``ar_ready_o`` and ``aw_ready_o`` are low before ``enable_i`` and while all 32
+entries of their table are taken.
+
+W beats are matched to writes in AW order through a 32-entry FIFO, and ``w_ready_o`` is high only
+while a write waits for its beats, from one cycle after its AW handshake at the earliest. An
+illegal read returns ``len`` + 1 beats of zero data with SLVERR and ``last`` on the final beat,
+without a slice operation. An illegal write takes ``len`` + 1 W beats and then gets one B with
+SLVERR. An error answer from a slice gives SLVERR, with zero data on a read.
+
+Slice queues
+------------
+
+A legal read enters the queue of its slice at its AR handshake and a legal write at its W
+handshake, which is when it counts as accepted. Each slice has a read queue and a write queue.
+An entry carries the number of accesses of the other kind accepted before it for that slice, and
+a queue head goes only when that many of the other kind have gone. Each slice is therefore
+served in acceptance order with one push per queue and cycle. A write whose W beat is taken in the
+same cycle as an AR to the same slice counts as older. A write still waiting for its W beat holds
+back nothing, and reads accepted before that beat go ahead of it.
+
+Each slice has one head register. A read head is loaded from its queue, and a write head from the
+data buffer one cycle later, because the buffer read takes a cycle. The next head is loaded once
+the slice pops the current one.
+
+Responses
+---------
+
+Write responses from the slices are taken in the cycle in which they arrive, from all four at once.
+Read responses are taken one per cycle, round robin over the slices, and written into the return
+buffer. Each entry of an order engine records its ID and the entry accepted just before it with that
+ID. An entry is ready when its response is in and its predecessor has gone, and the engine picks
+ready entries round robin. R and B therefore keep per-ID order and are served round robin across
+IDs, and the beats of one burst are never interleaved with other beats. R sustains at most two beats
+in three cycles, because a beat is issued only when the output buffer has room for it and for the
+beat still being read from the return buffer. B sustains one response per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Path
+     - Minimum cycles
+   * - AR handshake to the slice head valid
+     - 2
+   * - W handshake to the slice head valid
+     - 3
+   * - Slice pop to the next head valid, read
+     - 2
+   * - Slice pop to the next head valid, write
+     - 3
+   * - Read response taken to ``r_valid_o``
+     - 4
+   * - Write response taken to ``b_valid_o``
+     - 3
 
 
 Region unit
 ===========
 
-The owner table holds 1,024 owners of 3 bits in flops, reset to the home. It answers one lookup
-per slice per cycle combinationally and one owner word of eight regions for the registers. Region
-messages from the four links enter a four-entry queue and are handled one at a time. The unit
-runs the claim walk of the message at the head, the directory walks of devices that went down,
-and the device masks and ready flags.
+The region unit is ``chc_home_region`` with one walk engine, ``chc_home_region_walk``, per slice.
+The owner table holds 1,024 owners of 3 bits in flops, reset to the home. It answers the four
+lookup ports of the slices combinationally and one owner word of eight regions for the
+registers. The host port has no lookup port, because the decide stage of the slice checks the
+owner for host accesses as it does for device requests.
+
+Region messages
+---------------
+
+The unit takes region messages from the links round robin, one per cycle. A link is ready only when
+it is granted, the queue has room, the init walk has ended and its device is active and not masked.
+The queue holds four messages in arrival order, and beside each entry the sending device and a valid
+flag. The flag clears when that device goes down, and the entry is then dropped at the head, even if
+the device is up again by then. Only bits [9:0] of the message address are used. An opcode other
+than RegionClaim is handled as a release, and an assertion flags it.
+
+A message at the head takes two cycles. The owner of its region is read in the first, and the
+message is decided in the second. An owner naming a device that has gone down counts as the home.
+The RegionAck register of the device is set at the end of the decision cycle, and RegionAck is
+offered to the link from the next cycle. A refusal is reported on ``err_o`` in that cycle with the
+base address of the region, whose bits [20:0] are zero. Each device has one RegionAck register,
+which is cleared when the device goes down. A message waits at the head while the RegionAck of its
+device has not been granted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Message
+     - Owner
+     - Decision
+   * - RegionClaim
+     - home
+     - The owner table is written with the requester, and the claim walk follows (Walks, Claim
+       walk).
+   * - RegionClaim
+     - requester
+     - RegionAck without ``err``. There is no walk, and ``claim_valid_o`` stays low.
+   * - RegionRelease
+     - requester
+     - The owner table is written with the home, RegionAck.
+   * - Any other case
+     -
+     - RegionAck with ``err``, and the refusal is reported.
 
 
 Registers
 =========
 
 The register block decodes the APB4 map of the interface specification and answers in the access
-phase without wait states. Each counter adds the pulses of its event from the four slices in a
-cycle, up to four, and saturates. The error capture takes the ``err_o`` reports of the four links,
-the four slices and the region unit, sets the sticky bits, and loads the first error from the
-lowest source in a cycle. ``irq_o`` is registered from ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+phase without wait states. The address is decoded and the read data registered in the setup
+phase.
+
+An error reported on an ``err_o`` in cycle *t* shows in ``ERR_STATUS``, ``ERR_FIRST``,
+``ERR_ADDR_LO``, ``ERR_ADDR_HI``, ``IRQ_STATUS`` and ``irq_o`` from cycle *t* + 1. The error capture
+takes the reports of the four links, the four slices and the region unit, and loads the first error
+from the lowest source in a cycle. Event pulses are registered before they are added, so a counter
+shows an event two cycles after the slice pulses it. Each counter adds up to four pulses per cycle
+and saturates. ``WALK_DONE`` is set when any bit of ``walk_busy_i`` falls. ``irq_o`` is registered
+from the next value of ``IRQ_STATUS`` and the current ``IRQ_ENABLE``, and it therefore follows a
+write of ``IRQ_ENABLE`` one cycle after the register.
 
 
 RAMs
@@ -431,27 +691,35 @@ larger one is tiled from the platform's 1R1W register-file macros, chosen by dep
      - 12
      - 32 x 512, 1 x 12 of 32x46
      - 12
-   * - Host write data buffer
+   * - Host write data buffer, data and strobes
      - 1
-     - 32 x 512, 1 x 12 of 32x46
-     - 12
-     - 32 x 512, 1 x 12 of 32x46
-     - 12
+     - 32 x 576, 1 x 13 of 32x46
+     - 13
+     - 32 x 576, 1 x 13 of 32x46
+     - 13
    * - EDAT buffers
      - 4
      - 8 x 512, flops
      - 0
      - 8 x 512, flops
      - 0
+   * - SRSP buffers
+     - 4
+     - 8 x 524, flops
+     - 0
+     - 8 x 524, flops
+     - 0
    * - Total
      -
      -
-     - 664
+     - 665
      -
-     - 132
+     - 133
 
-The owner table (3,072 bits) and the transaction state stay in flops. Other queues are sized by
-their units and follow the same rule.
+The EDAT and SRSP buffers of the links are flops outside the wrapper, because the four slices read
+their heads in the same cycle. The SRSP buffer is therefore built from flops although its 4,192
+bits exceed the limit. The owner table (3,072 bits), the REQ buffers and the transaction state
+stay in flops. Other queues are sized by their units and follow the same rule.
 
 
 Budgets
