@@ -49,6 +49,8 @@ module chc_home_host
   localparam int unsigned RCountWidth = $clog2(RDepth + 1);
   localparam int unsigned BCountWidth = $clog2(BDepth + 1);
   localparam int unsigned PairCountWidth = $clog2(HostWrites + 1);
+  localparam int unsigned ReadOpenWidth = $clog2(HostReads + 1);
+  localparam int unsigned WriteOpenWidth = $clog2(HostWrites + 1);
 
   // a write waiting for its w beats
   typedef struct packed {
@@ -71,6 +73,8 @@ module chc_home_host
   logic [HostReads-1:0] rd_busy;
   logic [HostReads-1:0] rd_err_q, rd_err_d;
   logic [HostReads-1:0][7:0] rd_len_q;
+  logic [ReadOpenWidth-1:0] rd_open_q;
+  logic r_done;
 
   // writes
   logic wr_alloc_valid;
@@ -84,6 +88,8 @@ module chc_home_host
   logic wr_out_take;
   logic [HostWrites-1:0] wr_busy;
   logic [HostWrites-1:0] wr_err_q, wr_err_d;
+  logic [WriteOpenWidth-1:0] wr_open_q;
+  logic b_done;
 
   // w beats
   pair_t pair_in;
@@ -130,8 +136,24 @@ module chc_home_host
     return (len == 8'd0) && (size == 3'(LineOffsetWidth));
   endfunction
 
+  // An access stays outstanding until its last R beat or its B is taken on the port. Its table
+  // entry is freed earlier, when the response enters the output buffer, so these counts keep
+  // the port at 32 reads and 32 writes.
+  assign r_done = r_valid_o && r_ready_i && r_o.last;
+  assign b_done = b_valid_o && b_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_open_q <= '0;
+      wr_open_q <= '0;
+    end else begin
+      rd_open_q <= rd_open_q + ReadOpenWidth'(ar_take) - ReadOpenWidth'(r_done);
+      wr_open_q <= wr_open_q + WriteOpenWidth'(aw_take) - WriteOpenWidth'(b_done);
+    end
+  end
+
   // ar
-  assign ar_ready_o = enable_i && rd_alloc_valid;
+  assign ar_ready_o = enable_i && rd_alloc_valid && (rd_open_q != ReadOpenWidth'(HostReads));
   assign ar_take = ar_valid_i && ar_ready_o;
   assign ar_legal = single_line(ar_i.len, ar_i.size);
 
@@ -155,7 +177,7 @@ module chc_home_host
   );
 
   // aw
-  assign aw_ready_o = enable_i && wr_alloc_valid;
+  assign aw_ready_o = enable_i && wr_alloc_valid && (wr_open_q != WriteOpenWidth'(HostWrites));
   assign aw_take = aw_valid_i && aw_ready_o;
   assign aw_legal = single_line(aw_i.len, aw_i.size);
 
@@ -384,15 +406,9 @@ module chc_home_host
   );
 
 `ifdef CHC_SVA_ON
-  // operations handed to a slice and not yet answered, and accesses not yet completed
-  localparam int unsigned OpenWidth = $clog2(HostReads + HostWrites);
-
+  // operations handed to a slice and not yet answered
   logic [HostReads-1:0] rd_sent_q;
   logic [HostWrites-1:0] wr_sent_q;
-  logic [OpenWidth-1:0] rd_open_q;
-  logic [OpenWidth-1:0] wr_open_q;
-  logic r_done;
-  logic b_done;
   int unsigned rd_open;
   int unsigned wr_open;
   int unsigned rd_busy_count;
@@ -402,15 +418,11 @@ module chc_home_host
   assign wr_open = 32'(wr_open_q);
   assign rd_busy_count = $countones(rd_busy);
   assign wr_busy_count = $countones(wr_busy);
-  assign r_done = r_valid_o && r_ready_i && r_o.last;
-  assign b_done = b_valid_o && b_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_sent_q <= '0;
       wr_sent_q <= '0;
-      rd_open_q <= '0;
-      wr_open_q <= '0;
     end else begin
       for (int unsigned s = 0; s < Slices; s++) begin
         if (op_valid_o[s] && op_pop_i[s]) begin
@@ -428,8 +440,6 @@ module chc_home_host
           end
         end
       end
-      rd_open_q <= rd_open_q + OpenWidth'(ar_take) - OpenWidth'(r_done);
-      wr_open_q <= wr_open_q + OpenWidth'(aw_take) - OpenWidth'(b_done);
     end
   end
 
@@ -451,6 +461,8 @@ module chc_home_host
   `CHC_ASSERT(ReadsOutstanding,
               (rd_open >= rd_busy_count) && (rd_open <= rd_busy_count + RDepth + 1))
   `CHC_ASSERT(WritesOutstanding, (wr_open >= wr_busy_count) && (wr_open <= wr_busy_count + BDepth))
+  `CHC_ASSERT(ReadsWithinLimit, rd_open <= HostReads)
+  `CHC_ASSERT(WritesWithinLimit, wr_open <= HostWrites)
   `CHC_ASSERT(PairPerOpenWrite, 32'(pair_count) <= wr_busy_count)
 `endif
 

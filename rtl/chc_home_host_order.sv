@@ -243,6 +243,8 @@ module chc_home_host_order #(
   `CHC_ASSERT(DoneOnWaiting, (done_i & ~(busy_q & ~done_q)) == '0)
   `CHC_ASSERT(DoneNotPushed, push_i |-> !done_i[alloc_entry_q])
   `CHC_ASSERT(TakeWhenValid, out_take_i |-> out_valid_o)
+  `CHC_ASSERT(OutHeld, (out_valid_o && !out_take_i) |=> (out_valid_o && $stable(out_entry_o)
+                       && $stable(out_id_o)))
   `CHC_ASSERT(
       PickIsReadyHead,
       pick_valid_q |-> (busy_q[pick_entry_q] && done_q[pick_entry_q] && !pred_valid_q[pick_entry_q]))

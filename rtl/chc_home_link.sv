@@ -413,7 +413,7 @@ module chc_home_link
     req_err.valid = req_drop;
     req_err.cause = req_reserved ? ErrReservedOp : ErrEvictNoData;
     req_err.dev = dev_t'(DeviceIndex);
-    req_err.addr = {req_q.addr, LineOffsetWidth'(0)};
+    req_err.addr = req_reserved ? '0 : {req_q.addr, LineOffsetWidth'(0)};
 
     edat_err = '0;
     edat_err.valid = edat_orphan;
@@ -503,6 +503,8 @@ module chc_home_link
   `CHC_ASSERT_KNOWN(ErrValidKnown, err_o.valid)
   `CHC_ASSERT(ErrFromThisLink, err_o.valid |-> err_o.dev == dev_t'(DeviceIndex))
   `CHC_ASSERT(DroppedRequestLogged, req_drop |=> err_o.valid)
+  `CHC_ASSERT(OnlyEvictErrorHasAddr,
+              err_o.valid && (err_o.cause != ErrEvictNoData) |-> (err_o.addr == '0))
 
   `CHC_COVER(AllRequestsOneSlice, req_head_valid == ReqQueues'(1) && req_full)
   `CHC_COVER(DirtyEvictWaitsWithData,
