@@ -25,3 +25,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/chc_home_pkg.sv"
 
 // the response grant is used one-hot, since an index into five sources can name a sixth
 lint_off -rule PINCONNECTEMPTY -file "*/chc_home_link_send.sv" -match "*grant_idx_o*"
+
+// the home reads the bank package only for the pseudo-LRU type of chc_plru
+lint_off -rule UNUSEDPARAM -file "*/chc_bank_pkg.sv"
