@@ -8,10 +8,12 @@ JOBS ?= $(shell nproc)
 ONLY ?=
 
 RTL_FILES := $(addprefix rtl/,$(shell grep -v '^\s*\#' rtl/chc_dcc.f))
+HOME_FILES := $(addprefix rtl/,$(shell grep -v '^\s*\#' rtl/chc_home.f))
 MACRO_FILES := $(addprefix rtl/,$(shell cat rtl/chc_macro_models.f))
 
-# shipped builds: the product and the layout size
+# shipped builds: the product and the layout size of the device and of the home agent
 BUILD_SETS := 256 16
+HOME_BUILD_SETS := 2048 64
 
 .PHONY: all lint elab test formal clean
 
@@ -25,6 +27,13 @@ lint:
 	  echo "lint: slang, Sets=$$sets"; \
 	  slang --quiet -Irtl $(RTL_FILES) $(MACRO_FILES) --top chc_dcc -G Sets=$$sets; \
 	done
+	@set -e; for sets in $(HOME_BUILD_SETS); do \
+	  echo "lint: Verilator -Wall, chc_home SfSets=$$sets"; \
+	  verilator --lint-only -Wall -Irtl rtl/lint/waivers.vlt $(HOME_FILES) $(MACRO_FILES) \
+	    --top-module chc_home -GSfSets=$$sets; \
+	  echo "lint: slang, chc_home SfSets=$$sets"; \
+	  slang --quiet -Irtl $(HOME_FILES) $(MACRO_FILES) --top chc_home -G SfSets=$$sets; \
+	done
 	@echo "lint: passed"
 
 $(BUILD):
@@ -33,15 +42,27 @@ $(BUILD):
 elab: | $(BUILD)
 	@set -e; for sets in $(BUILD_SETS); do \
 	  echo "elab: synthesis lint of chc_dcc, Sets=$$sets"; \
-	  $(call ELAB_RUN,-GSets=$$sets) > $(BUILD)/elab_$$sets.log 2>&1 || { tail -40 $(BUILD)/elab_$$sets.log; exit 1; }; \
+	  $(call ELAB_RUN,chc_dcc,-GSets=$$sets,$(RTL_FILES)) > $(BUILD)/elab_$$sets.log 2>&1 || { tail -40 $(BUILD)/elab_$$sets.log; exit 1; }; \
 	  tail -3 $(BUILD)/elab_$$sets.log; \
 	done
+	@set -e; for sets in $(HOME_BUILD_SETS); do \
+	  echo "elab: synthesis lint of chc_home, SfSets=$$sets"; \
+	  $(call ELAB_RUN,chc_home,-GSfSets=$$sets,$(HOME_FILES)) > $(BUILD)/elab_home_$$sets.log 2>&1 || { tail -40 $(BUILD)/elab_home_$$sets.log; exit 1; }; \
+	  tail -3 $(BUILD)/elab_home_$$sets.log; \
+	done
 	@echo "elab: passed"
+
+# the device's list, then the home agent's (its unit testbench, the four-instance testbench and
+# the home alone at its ports)
+TEST_LISTS := dv/regress.txt dv/regress_home.txt
+RANDOM_INIT_SUITES := top:chc_dcc,top16:chc_dcc,bank:chc_bank,trk:chc_mshr
+RANDOM_INIT_SUITES := $(RANDOM_INIT_SUITES),home:chc_home,slice:chc_home_slice,slice64:chc_home_slice
 
 test:
 	@mkdir -p $(BUILD)/test
 	python3 dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' \
-	  --random-init-suites top:chc_dcc,top16:chc_dcc,bank:chc_bank,trk:chc_mshr --list dv/regress.txt --known dv/known_failures.txt \
+	  --random-init-suites $(RANDOM_INIT_SUITES) $(addprefix --list ,$(TEST_LISTS)) \
+	  --known dv/known_failures.txt \
 	  --jobs $(JOBS) --out $(BUILD)/test $(if $(ONLY),--only '$(ONLY)',--require-events)
 
 # proofs of the trackers and the ordering table at eight entries
@@ -80,6 +101,12 @@ synth: | $(BUILD)
 .PHONY: mutants
 mutants:
 	python3 mutants/run.py --jobs $(JOBS)
+	@if grep -qv '^\s*\(#\|$$\)' mutants/home_enabled.txt; then \
+	  python3 mutants/run.py --jobs $(JOBS) --table mutants/home_table.tsv \
+	    --enabled mutants/home_enabled.txt; \
+	else \
+	  echo "mutants: no unit of the home agent is enabled in mutants/home_enabled.txt"; \
+	fi
 
 # protocol and pipeline models, run outside CI; each check must end within five minutes
 MODELS := protocol pipeline
