@@ -9,11 +9,12 @@ SIM_RUN := poppy sim --error-exit 1 {defines} -Irtl -Idv/tb {files} --top {top} 
 SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {module}
 
 ELAB_VERSION_CMD := gatesyn --version
-ELAB_RUN = gatesyn lint --top chc_dcc --rules chip --no-latches --portable \
+# $(1) is the top, $(2) its parameters, $(3) its files
+ELAB_RUN = gatesyn lint --top $(1) --rules chip --no-latches --portable \
   --ours rtl/macro_models/fakeregfile_32x46.v \
   --ours rtl/macro_models/fakeregfile_64x64.v \
   --ours rtl/macro_models/fakeregfile_128x64.v \
-  -Irtl $(1) $(RTL_FILES)
+  -Irtl $(2) $(3)
 
 # $(1) is the output folder; the SYNTH_ settings come from the Makefile
 SYNTH_RUN = gatesyn --run-record $(1)/run.json tools/synth.tcl \
