@@ -414,7 +414,9 @@ The messages below are unexpected. Each is dropped and recorded as a protocol er
      - Dropped, so no WbAck is sent. With a beat of another tag in its cycle, the beat is dropped
        too and both errors are recorded.
    * - SRSP whose transaction has no snoop outstanding to the device
-     - Dropped. This includes the tag of a free transaction and a second response to one snoop.
+     - Dropped. This includes the tag of a free transaction, a second response to one snoop and a
+       response to a snoop that has not yet left toward the device. A snoop is outstanding from
+       the cycle in which it leaves on the link of the device until its response.
    * - RdShared from a device that the filter holds, or RdOwn from the device that the filter
        holds as exclusive
      - Recorded, then served as if the device held nothing, so that the device does not hang.
@@ -426,7 +428,8 @@ GO and GO_ERR carry the tag of the request, WbAck the tag of the eviction and FD
 GO. A GO and its FDAT beat leave in the same cycle. A snoop carries the 9-bit home tag, which is the
 slice in bits [8:7] and the transaction index in bits [6:0], and the device returns it in its SRSP.
 A snoop to several devices leaves on each link when that link has a credit, and its copies can leave
-in different cycles.
+in different cycles. A slice sends one snoop at a time, so a snoop that waits for the SNP credit of
+one device holds back the later snoops of its slice to all devices.
 
 A transaction ends only after its last message has left the home, and the next transaction on
 the line starts after that. A snoop for a line therefore never reaches a device ahead of a GO for
@@ -546,12 +549,12 @@ covers the line that contains ``addr``, and a write writes the bytes whose strob
 type, ``cache`` and ``prot`` are ignored. An exclusive access (``lock`` set) is performed as a
 normal access and answered OKAY, so the port appears as a slave without an exclusive monitor. The
 ``last`` flag of W is ignored, and each write takes exactly ``len`` + 1 W beats. A write with no
-strobe set is performed like any other write. It invalidates the holders and leaves memory
-unchanged.
+strobe set is performed like any other write. It invalidates the holders, and memory takes the
+line of the exclusive holder if that holder returns data, or is left unchanged otherwise.
 
-A write's B is sent once the write is ordered ahead of all later accesses to its line. The memory
-write can still be outstanding then, and a memory write error is recorded in ``ERR_STATUS`` but
-not reported on B.
+A write's B is sent once memory has accepted its line on AW and W, which orders the write ahead of
+all later accesses to its line. The memory write can still be outstanding then, and a memory write
+error is recorded in ``ERR_STATUS`` but not reported on B.
 
 Responses
 ---------
@@ -1079,7 +1082,8 @@ specification as follows.
   abandoned without RegionAck. Recalls that the claim has started run to their end.
 * From the cycle after the fall until the directory walk of *d* ends, the home treats the
   presence bits of *d* as clear. No request of another agent waits on *d*, however long its
-  reset lasts.
+  reset lasts. An entry whose only devices present are such devices is treated as empty, so a new
+  line can take its way without a back-invalidation, and ``CNT_BACK_INVAL`` does not count it.
 * The directory walk visits all sets of all slices, clears the presence and exclusive bits of
   *d* and frees entries left with no device present. It runs beside normal traffic and ends in a
   bounded time. ``LINK_STATE.WALK`` shows it, and ``IRQ_STATUS.WALK_DONE`` is set when it ends.

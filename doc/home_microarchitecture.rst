@@ -64,9 +64,10 @@ Snoop responses
 ---------------
 
 SRSP messages pass to the slice named by tag bits [8:7] with valid and ready, and each transfer
-returns an SRSP credit. The slice takes each SRSP within a bounded time, at least one per cycle
-over its four links. An SRSP whose transaction has no snoop outstanding to that device is dropped
-by the slice and reported as ``ErrSrspUnexpected``.
+returns an SRSP credit. The slice takes the SRSPs of its four links one at a time, round robin and
+within a bounded time. A snoop is outstanding to a device from the cycle in which that device's
+link grants it. An SRSP whose transaction has no snoop outstanding to that device is dropped by the
+slice and reported as ``ErrSrspUnexpected``.
 
 Responses and snoops to the links
 ---------------------------------
@@ -104,9 +105,9 @@ Walks
 -----
 
 The region unit sends walk steps to each slice with valid and ready, one step in flight per
-slice. The slice gives walk steps a fixed share of its intake, at least one cycle in eight while
-a step waits. Each accepted step is answered by one ``walk_done_o`` pulse from S2 or later, with
-``walk_more_o`` when the set must be visited again.
+slice. A step that has waited seven cycles goes ahead of the intakes of the slice, and only woken
+waiters and filter corrections go before it. Each accepted step is answered by one ``walk_done_o``
+pulse from S2 or later, with ``walk_more_o`` when the set must be visited again.
 
 .. list-table::
    :header-rows: 1
@@ -172,7 +173,7 @@ registers count the first four, and the rest are observation points for the test
    * - ``stale``
      - An eviction was answered as stale.
    * - ``go_err``
-     - A GO_ERR was decided.
+     - A GO_ERR was granted by its link.
    * - ``back_inval_evict``
      - An eviction of a back-invalidated line met that transaction, chained on it or answered
        stale against it.
@@ -197,9 +198,11 @@ messages.
 Slice
 =====
 
-Each slice takes one operation per cycle. Operations are new device requests and evictions, host
-operations, woken waiters and walk steps. Snoop responses and memory responses do not use the
-pipeline and go straight to their transaction.
+Each slice takes one operation per cycle into a three-stage pipeline, and a fourth stage writes
+eviction and host data into the data buffer. Operations are new device requests and evictions,
+host operations, woken waiters, filter corrections, walk steps and the steps of the init walk.
+Snoop responses and memory responses do not use the pipeline and go straight to their
+transaction.
 
 .. list-table::
    :header-rows: 1
@@ -210,102 +213,227 @@ pipeline and go straight to their transaction.
    * - S0
      - Intake arbitration, filter row read address
    * - S1
-     - Filter row returns, bypass of the rows written in the previous two cycles, same-set hold,
-       transaction search by line, locked-way mask of the set, owner lookup
+     - Filter row returns with the bypass of the last two row writes, same-set hold, tag compare,
+       region compare for claim steps, owner lookup, transaction search by line, locked-way mask
+       of the set
    * - S2
-     - Decide: filter hit and state, owner, rule for the operation, transaction allocation or
-       chaining, victim choice, filter row write with the new state and pseudo-LRU, snoop and
+     - Decide: way choice, rule for the operation, allocation, chaining or update of a
+       transaction, registered filter row write with the new state and pseudo-LRU, snoop and
        memory requests, intake pop
+   * - S3
+     - Eviction or host data written into the buffer entry of the transaction
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Contents
+   * - ``chc_home_slice``
+     - Pipeline registers, same-set hold, owner lookup register, S3 data register, error and
+       event outputs
+   * - ``chc_home_slice_intake``
+     - Init walk, S0 arbitration, in-flight and parked flags of the intakes
+   * - ``chc_home_slice_filter``
+     - Filter row RAM, row bypass, S1 compares, S2 way choice and row update
+   * - ``chc_home_slice_decide``
+     - S2 rule table and placement
+   * - ``chc_home_slice_txn``
+     - Transaction table, S1 search and locked-way mask, ends and wake-up, re-entry register,
+       claim compare
+   * - ``chc_home_slice_spare``
+     - Spare entries for allocation
+   * - ``chc_home_slice_data``
+     - Data buffer banks and their port arbitration
+   * - ``chc_home_slice_out``
+     - Pick and output registers of a sender that reads the data buffer
+   * - ``chc_home_slice_srsp``
+     - Snoop response intake and host write merge
+   * - ``chc_home_slice_send``
+     - Snoop register, device answer and host answer senders
+   * - ``chc_home_slice_mem``
+     - Memory master
+   * - ``chc_home_slice_pkg``
+     - Slice types and sizes
+
+The pseudo-LRU logic is ``chc_plru`` of the device banks, and the bank package supplies its state
+type. Apart from the filter rows and the data buffer, all slice state is in flops.
 
 Intake
 ------
 
-S0 takes a woken waiter first, then a walk step when its share is due, then new device messages and
-host operations in round-robin order. The slice keeps at most one message of each intake in its
-pipeline. A device intake therefore sends at most one message every three cycles. A message that
-cannot be placed in S2 is not popped and is offered again from its intake.
+During the init walk S0 issues one step per cycle, each of which clears one set, and takes nothing
+else. After the walk S0 picks in this order:
+
+#. a woken waiter or a filter correction, from one re-entry register that the transaction
+   table loads round robin,
+#. a walk step that has waited seven cycles, or any walk step when no intake has a message,
+#. the four device intakes and the host port, round robin.
+
+The slice keeps at most one message of each intake in its pipeline, from S0 until it leaves S2.
+A device intake therefore sends at most one message every three cycles. A message that cannot be
+placed in S2 is not popped. Its intake is parked until any transaction ends, or offered again at
+once when a transaction ended while the message was in the pipeline. A woken waiter that cannot be
+placed is parked in the same way. New intake messages are also held back for one cycle after a
+buffer write lost its bank (Data buffer).
 
 Bypasses and the same-set hold
 ------------------------------
 
-Because a RAM read of the word written in the same cycle is undefined, S1 replaces the filter row
-read from the RAM with the row from the write registers when the same set was written in either of
-the previous two cycles. An operation in S1 whose set equals the set in S2 is held for one cycle and
-then takes the row from the write register, as in the device banks, which keeps the decide logic out
-of the bypass path.
-
-The transaction search runs in S1 and is corrected in S2 for an allocation made by the operation one
-cycle ahead. The S1 search skips a transaction that ends in that cycle, and S2 treats a predecessor
-that ends in its own cycle as absent and decides the operation directly. An operation is therefore
-never chained behind a transaction that has already ended.
+Because a RAM read of the word written in the same cycle is undefined, S1 replaces the row read
+from the RAM with the row of a write register when the same set was written in either of the
+previous two cycles. The set compares are made one cycle early against the set that S1 will hold,
+so that only flops drive the select of the wide row multiplexer. An operation in S1 whose set
+equals the set in S2 is held for one cycle and then takes the row from the write register, which
+keeps the decide logic out of the bypass path. S0 does not advance during the hold.
 
 Snoop filter
 ------------
 
-A filter row holds the 16 ways of one set and the set's 15 pseudo-LRU bits. A way holds a valid bit,
-the tag, four presence bits and the exclusive bit. The set index and the tag come from the published
-index function of the interface specification (Addresses). The tag has 40 - log2 (``SfSets``) bits,
-and a row has 16 x (46 - log2(``SfSets``)) + 15 bits, which is 575 at 2,048 sets and 655 at 64 sets.
+A filter row holds the 16 ways of one set and the 15 pseudo-LRU bits of the set. A way holds the
+tag, four presence bits and the exclusive bit. A way is valid when any presence bit is set, so
+there is no separate valid bit. The set index and the tag come from the index function of the
+interface specification (Addresses), and the line address is rebuilt from them for victims and
+claim steps. With k = log2(``SfSets``) the tag has 40 - k bits and the row 16 x (45 - k) + 15
+bits.
 
-S2 writes the row of each operation that changes a way, with the new pseudo-LRU state. A request
-that misses in a full set takes the victim way by pseudo-LRU among the ways that no transaction
-locks, gives it to the new line at once and starts a back-invalidation of the old line. Because
-the line is locked, the filter state of a request is written in its own S2, and a later failure
-(a memory read error) writes the correction through the pipeline.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - ``SfSets``
+     - Tag bits
+     - Way bits
+     - Row bits
+   * - 2,048
+     - 29
+     - 34
+     - 559
+   * - 64
+     - 34
+     - 39
+     - 639
+   * - 16
+     - 36
+     - 41
+     - 671
+
+In S1 the tag is compared in all ways with a presence bit set, and for a claim step the region of
+every way is compared with the region of the step. S2 chooses the way of a line that misses from
+these candidates, in order:
+
+#. a free way, which has no presence bit of an unmasked device and is not locked,
+#. a pseudo-LRU victim among the unlocked ways with an unmasked holder, whose line is then
+   back-invalidated,
+#. none, and the operation cannot be placed.
+
+A way whose only holders are masked devices is therefore taken without a back-invalidation. A
+claim step takes the lowest unlocked way of its region. S2 writes the row of each operation that
+changes a way or touches the pseudo-LRU state into a write register, from which it reaches the
+RAM in the next cycle.
+
+A way is locked by a transaction whose final filter entry exists, from its S2 until it ends, and
+the lock passes to its successor with the way. Because the line is locked, the filter state of a
+request is written in its own S2, and a later change goes back through the pipeline as a
+correction (Corrections).
 
 Transactions
 ------------
 
-Each slice holds 128 transactions in flops, each with one 512-bit entry of the data buffer. An
-entry holds the line, the kind (device read shared or own, dirty or clean eviction, host read or
-write, back-invalidation, recall), the requester and its tag or host index, the filter way it
-locks, the mask of snoops still outstanding, data and send flags, its outstanding memory read and
-write, and the waiter link. A transaction locks its line from its S2 until it ends.
+Each slice holds 128 transactions in flops, each with one entry of the data buffer. A transaction
+holds the line, the kind (device read shared or own, dirty or clean eviction, host read or write,
+back-invalidation, recall), the requester and its tag or host index, the filter way and its lock,
+the snoops still to send and still outstanding, the exclusive holder, data and answer flags, its
+memory read and write state and its successor.
 
-A transaction ends when its last message has left the link output register and all memory reads and
-writes it issued have their responses. Because the index is the memory ID and AXI4 orders nothing
-across IDs, the line stays locked until the write response, and a later read of the line cannot pass
-the write. GO and WbAck can leave earlier (WbAck once the write is accepted on AW and W). A snoop
-for the line cannot pass a GO of the transaction, because the next transaction starts only after the
-GO has left.
+The S1 search finds the tail of the chain of the line, which is the valid entry of the line that
+has no successor. It skips refusals (GO_ERR or SLVERR for a device-owned line) and any entry that
+ends in that cycle. S2 treats a predecessor that ends in its own cycle as absent and decides the
+operation directly, so an operation is never chained behind a transaction that has already ended.
+A refused operation is answered at once and never chained.
 
-A GO and its FDAT beat are offered together once all snoops are answered and the data is in the
-buffer. The data is read from the buffer into the response register before the offer, so that it
-is stable until the grant.
+A transaction ends when its last message has left the output register, all memory reads and writes
+that it issued have their responses, and no correction of it is pending. Because the index is the
+memory ID and AXI4 orders nothing across IDs, the line stays locked until the write response, and a
+later read of the line cannot pass the write. A DirtyEvict's WbAck and a host write's B leave once
+memory has accepted the write on AW and W. A snoop for the line cannot pass a GO of the
+transaction, because the next transaction starts only after the GO has left.
+
+At most two transactions end per cycle. The two are picked from flops one cycle after their last
+event, as the lowest and the highest index that are done, so that the wake-up of their successors
+stays a small decode.
 
 Chaining and wake-up
 --------------------
 
 A request that finds its line locked is allocated an entry as a waiter behind the youngest
-transaction of that line, which records it as its successor. The waiter's eviction or host data is
-written into its buffer entry at once, and a chained DirtyEvict frees its EDAT buffer and credit on
-entry. When a transaction ends it wakes its successor, which re-enters S0 ahead of new requests and
-is decided in its own S2 against the filter and owner of that cycle. A woken waiter that cannot be
-placed keeps its entry and is tried again. Requests on one line are therefore served in arrival
-order, and a chain always ends at a transaction that is not waiting.
+transaction of that line, which records it as its successor. The eviction or host data of the
+waiter is written into its buffer entry in S3, so a chained DirtyEvict frees its EDAT slot and
+credit when it is popped. When a transaction ends it wakes its successor, which re-enters S0 ahead
+of new messages and is decided in its own S2 against the filter and owner of that cycle. Requests
+on one line are therefore served in arrival order, and a chain always ends at a transaction that is
+not waiting. An assertion checks that the number of waiters not yet woken equals the number of
+entries with a successor.
 
-Reserved entry
---------------
+Reserved entry and spares
+-------------------------
 
-Entry 127 is taken only by back-invalidations. A request that needs a back-invalidation needs two
-entries, its own and one for the back-invalidation, which takes any free entry and entry 127 when
-no other is free. A new request is placed only when both are available. A woken waiter already has
-its own entry and needs only the second. A back-invalidation never waits behind another
-transaction, because its victim way is one that no transaction locks. It therefore progresses and
-frees its entry, and a waiter that wakes into a table full of waiters gets its back-invalidation
-in the end.
+Entry 127 serves only back-invalidations. A new message takes the first spare entry, and a
+back-invalidation takes the second spare, or entry 127 when no second spare is left. A new request
+that needs a back-invalidation is placed only when both are available. A woken waiter already has
+its own entry and takes the first spare, or entry 127, for its back-invalidation. A
+back-invalidation never waits behind another transaction, because its victim way is one that no
+transaction locks. It therefore progresses and frees its entry, and a waiter that wakes into a
+table full of waiters gets its back-invalidation in the end.
 
-Snoops and memory
------------------
+The spares are kept two per half of the data buffer and refilled from the free entries of each
+half. The first spare alternates between the halves, and the second comes from the other half
+when it has one, so a stream spreads evenly over the two halves.
 
-A transaction offers its snoop with the mask of devices from S2. Snoops to a masked device count
-as answered RspI at once. Each SRSP clears its device from the outstanding mask, and data from
-the exclusive holder is written into the buffer entry, merged under the host strobes for a host
-write.
+Corrections
+-----------
 
-The memory master issues the transaction's read on AR and its write on AW and W with the
-transaction index as ID, and routes R and B back to the entry by ID. A read error completes the
-request with GO_ERR or SLVERR, and a write error is reported and the data is lost.
+A correction re-enters S0 like a woken waiter and clears presence bits of the line in S2. There
+are two cases:
+
+* the requester of a device read after a memory read error,
+* the exclusive holder that answered SnpData with RspI.
+
+The transaction ends only after its correction has passed S2.
+
+Snoops
+------
+
+A transaction offers its snoop with its mask of devices from S2. The slice keeps one snoop in its
+snoop register until every link in the mask has granted it, so a snoop that waits for a credit
+holds back the later snoops of the slice. A snoop counts as outstanding to a device only from the
+cycle in which that link grants it, and an SRSP that arrives before its snoop was sent is
+unexpected. Snoops to a masked device are removed from the mask and count as answered RspI.
+
+The slice takes SRSPs one at a time, round robin over its links. An SRSP of a masked device is
+dropped without a record. Data counts only from the exclusive holder that was snooped, and data
+from that holder is always written to memory, from probes too. For a host write the slice reads the
+entry of the transaction, merges the host bytes over the holder's line and writes the line back
+with all strobes set.
+
+A memory read that depends on the exclusive holder's answer waits until every snoop of the
+transaction is answered, and it starts only when no data came. With only sharers snooped the read
+is requested in S2.
+
+Memory and answers
+------------------
+
+The memory master issues reads on AR from a register loaded round robin over the transactions. A
+write is picked a cycle ahead, read from the buffer and offered on AW and W together, and the two
+can be accepted in different cycles. R is held until it is written into the buffer or its error
+has been reported, and B waits while a write error is held for reporting. Every request carries
+the transaction index as its ID.
+
+The device answer sender and the host answer sender pick a ready transaction a cycle ahead and then
+read its data from the buffer. Each cycle the device answer sender of every slice prefers a
+different device, so that the four slices mostly wait on different links. A GO is offered together
+with its FDAT beat. The answer and W output registers show the RAM output in their first cycle and
+then hold it, so the data stays stable until the grant.
 
 Data buffer
 -----------
@@ -315,13 +443,30 @@ cycle and sends out 0.45 FDAT lines and 0.45 memory write lines per cycle. That 
 0.9 reads per cycle, beside snoop data, host data and host read returns. One 1R1W RAM would run
 both ports near 90%, with no room for bursts.
 
-The buffer is therefore split by entry parity into two RAMs of 64 x 512, each with one read and
-one write port. The free-entry pick alternates between the halves when both have a free entry, so
-a stream spreads evenly and each port carries about 0.45 lines per cycle. In each cycle each RAM
-takes at most one write and one read. A write that loses the port of its half waits in its input
-register, and the S2 write (eviction or host data) goes first because its message leaves the
-intake in that cycle. Reads for FDAT, memory writes and host returns that meet on one half take
-turns.
+The buffer is therefore split by entry parity into two banks of 64 x 576 bits, which hold the line
+and the host strobes. Each bank takes one read and one write per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Port
+     - Users and arbitration
+   * - Write
+     - The S3 write always wins its bank. Snoop response and memory read writes take turns
+       when they meet. A writer that lost its bank holds new intake messages back for one cycle
+       so that S3 leaves a gap.
+   * - Read
+     - Four readers (device answer, host answer, memory W, host write merge), round robin per
+       bank, with data in the next cycle.
+
+Event and error timing
+----------------------
+
+The event pulses of ``evt_o`` come one cycle after the S2 of their operation. ``go_err`` pulses in
+the cycle after the link grants the GO_ERR. The slice reports one error per cycle. An
+``ErrReqHeld`` from S2 goes first because it cannot wait, and unexpected SRSPs, memory read errors
+and memory write errors follow in that order, each held at its source until reported.
 
 
 Walks
@@ -675,16 +820,16 @@ larger one is tiled from the platform's 1R1W register-file macros, chosen by dep
      - Macros
    * - Filter rows
      - 4
-     - 2,048 x 575, 16 x 9 of 128x64
+     - 2,048 x 559, 16 x 9 of 128x64
      - 576
-     - 64 x 655, 1 x 11 of 64x64
-     - 44
-   * - Transaction data, even and odd halves
+     - 64 x 639, 1 x 10 of 64x64
+     - 40
+   * - Transaction data with host strobes, even and odd halves
      - 8
-     - 64 x 512, 1 x 8 of 64x64
-     - 64
-     - 64 x 512, 1 x 8 of 64x64
-     - 64
+     - 64 x 576, 1 x 9 of 64x64
+     - 72
+     - 64 x 576, 1 x 9 of 64x64
+     - 72
    * - Host read return buffer
      - 1
      - 32 x 512, 1 x 12 of 32x46
@@ -712,9 +857,13 @@ larger one is tiled from the platform's 1R1W register-file macros, chosen by dep
    * - Total
      -
      -
-     - 665
+     - 673
      -
-     - 133
+     - 137
+
+Synthesis of the full-size home maps 576 macros of 128x64, 72 of 64x64 and 25 of 32x46, 673
+in all, as the table gives. The column for 64 sets follows from the same tiling rule, and at 16
+sets each filter takes 15 macros of 32x46 for its 16 x 671 bits.
 
 The EDAT and SRSP buffers of the links are flops outside the wrapper, because the four slices read
 their heads in the same cycle. The SRSP buffer is therefore built from flops although its 4,192
