@@ -7,6 +7,7 @@ operator of the fixed list that applies to it. Rows are only ever added:
 an existing table is extended, never redrawn.
 """
 
+import argparse
 import glob
 import os
 import re
@@ -25,6 +26,20 @@ UNITS = {
     "snoop": (["rtl/chc_snoop*.sv"], 3, "top"),
     "link": (["rtl/chc_link*.sv"], 3, "top"),
     "own": (["rtl/chc_own*.sv"], 3, "top"),
+}
+
+# the home agent's table, drawn on its own
+HOME_UNITS = {
+    "slice": (["rtl/chc_home_slice*.sv"], 14, "slice"),
+    "link": (["rtl/chc_home_link*.sv"], 5, "home"),
+    "host": (["rtl/chc_home_host*.sv"], 5, "home"),
+    "region": (["rtl/chc_home_region*.sv"], 4, "home"),
+    "regs": (["rtl/chc_home_regs*.sv"], 2, "home"),
+}
+
+TABLES = {
+    "dcc": ("table.tsv", "M", UNITS),
+    "home": ("home_table.tsv", "H", HOME_UNITS),
 }
 
 # fixed operator list: (name, pattern, replacement)
@@ -68,7 +83,11 @@ def candidates(files):
 
 
 def main():
-    table = os.path.join(ROOT, "mutants", "table.tsv")
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--block", choices=sorted(TABLES), default="dcc")
+    args = parser.parse_args()
+    name, prefix, units = TABLES[args.block]
+    table = os.path.join(ROOT, "mutants", name)
     existing = []
     if os.path.exists(table):
         with open(table) as handle:
@@ -76,10 +95,12 @@ def main():
     taken = {(row[2], row[3]) for row in existing}
     next_id = len(existing) + 1
     new_rows = []
-    for unit, (patterns, count, test) in UNITS.items():
+    for unit, (patterns, count, test) in units.items():
         if any(row[1] == unit for row in existing):
             continue
         files = sorted({f for p in patterns for f in glob.glob(p, root_dir=ROOT)})
+        if not files:
+            sys.exit(f"{unit}: no files match {patterns}")
         pool = candidates(files)
         drawn = subprocess.run(
             ["bash", "-c", f"shuf --random-source=<(yes chc-mutants-{unit})"],
@@ -101,7 +122,7 @@ def main():
                     break
             want[kind] -= 1
             taken.add((path, number))
-            new_rows.append([f"M{next_id:02d}", unit, path, number, kind, name,
+            new_rows.append([f"{prefix}{next_id:02d}", unit, path, number, kind, name,
                              text.strip(), mutated.strip(), test])
             next_id += 1
             if want["control"] == 0 and want["data"] == 0:

@@ -25,6 +25,8 @@ TESTS = {
     "bank": r"^bank\.",
     "trk": r"^trk\.",
     "top": r"^top\.(smoke|hot_set)\.1$",
+    "slice": r"^slice\.(smoke|hot_set|hr2_reserved_entry|hr4_end_meets_chain|claim_walk|device_walk|mem_errors)\.1$",
+    "home": r"^home\.(smoke|hot_set|port_rules|port_credits|port_regs|port_every_slverr|port_claim_release|port_device_reset)\.1$",
 }
 
 # top-level units, each with the runs that reach its less travelled paths
@@ -91,13 +93,14 @@ def run_one(row, work):
 
 def list_runs(pattern):
     names = []
-    with open(os.path.join(ROOT, "dv", "regress.txt")) as handle:
-        for line in handle:
-            words = line.split("#", 1)[0].split()
-            if len(words) >= 5:
-                name = f"{words[0]}.{words[3]}.{words[4]}"
-                if re.search(pattern, name):
-                    names.append(name)
+    for listed in ["regress.txt", "regress_home.txt"]:
+        with open(os.path.join(ROOT, "dv", listed)) as handle:
+            for line in handle:
+                words = line.split("#", 1)[0].split()
+                if len(words) >= 5:
+                    name = f"{words[0]}.{words[3]}.{words[4]}"
+                    if re.search(pattern, name):
+                        names.append(name)
     if not names:
         sys.exit(f"no runs of the list match {pattern}")
     return names
