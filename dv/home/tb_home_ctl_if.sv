@@ -1,0 +1,28 @@
+interface tb_home_ctl_if
+  import chc_pkg::*;
+  import chc_home_pkg::*;
+(
+    input logic clk_i
+);
+
+  // home reset, and device 3 replaced by the scripted link driver
+  logic rst_n;
+  logic raw_sel;
+
+  // register port and interrupt of the home
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [ApbAddrWidth-1:0] apb_paddr;
+  logic [ApbDataWidth-1:0] apb_pwdata;
+  logic [3:0] apb_pstrb;
+  logic [2:0] apb_pprot;
+  logic [ApbDataWidth-1:0] apb_prdata;
+  logic apb_pready;
+  logic apb_pslverr;
+  logic irq;
+
+  // slice events, read from inside the home
+  slice_evt_t evt[Slices];
+
+endinterface
