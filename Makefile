@@ -109,7 +109,7 @@ mutants:
 	fi
 
 # protocol and pipeline models, run outside CI; each check must end within five minutes
-MODELS := protocol pipeline
+MODELS := protocol pipeline slice
 MODEL_THREADS ?= 3
 
 .PHONY: model

@@ -1,11 +1,12 @@
 const
   ByteCount: 1;
-  RxDepth: 2;
+  RxDepth: 3;
   ResetBudget: 1;
+  FilterWays: 1;
 
 type
   Device: scalarset(2);
-  Line: scalarset(1);
+  Line: scalarset(2);
   ByteIndex: 0..ByteCount-1;
   Value: 0..1;
   Data: array [ByteIndex] of Value;
@@ -113,27 +114,41 @@ type
     rx: RxQueue;
   end;
 
-  -- home
+  -- home, chosen at start: the behavioral home with a caching host agent and
+  -- one line, or chc_home with an inclusive filter of FilterWays ways over two
+  -- lines and an I/O-coherent host port
+  HomeKind: enum { HomeCaching, HomeFilter };
   DirState: enum { DirI, DirS, DirO };
-  TxnKind: enum { TxnNone, TxnRdShared, TxnRdOwn, TxnHostProbe, TxnHostWrite,
-                  TxnClaim };
+  TxnKind: enum { TxnNone, TxnRdShared, TxnRdOwn, TxnHostProbe, TxnHostRead,
+                  TxnHostWrite, TxnClaim, TxnBackInv };
 
   Txn: record
     kind: TxnKind;
     requester: Device;
     gone: boolean;
     waiting: array [Device] of boolean;
+    snoop: array [Device] of RxOp;
+    owner: array [Device] of boolean;
+    grant: Grant;
     byte: ByteIndex;
     value: Value;
+  end;
+
+  HostCopy: record
+    state: CacheState;
+    data: Data;
   end;
 
   HomeLine: record
     dir: array [Device] of DirState;
     mem: Data;
     txn: Txn;
+    host: HostCopy;
   end;
 
   HomeState: record
+    kind: HomeKind;
+    used: Line;
     line: array [Line] of HomeLine;
     region: Owner;
   end;
@@ -175,6 +190,17 @@ end;
 function DeviceTxn(k: TxnKind): boolean;
 begin
   return k = TxnRdShared | k = TxnRdOwn | k = TxnClaim;
+end;
+
+function Filter(): boolean;
+begin
+  return home.kind = HomeFilter;
+end;
+
+-- the caching home has one line, the other stays idle
+function LineUsed(l: Line): boolean;
+begin
+  return home.kind = HomeFilter | home.used = l;
 end;
 
 -- home to device
@@ -333,7 +359,7 @@ begin
     dl.entry.valid := false;
     if dl.way.state = CacheM then
       dl.entry.valid := true;
-      dl.entry.data_in := false;
+      dl.entry.data_in := Filter();
       dl.entry.data := dl.way.data;
       if dl.way.local then
         dl.entry.kind := EvictHbm;
@@ -468,6 +494,9 @@ begin
   alias dl: dev[d].line[l] do
     switch SnoopRowOf(d, l)
     case RowRegion, RowTableClean, RowInvalid:
+      if op = SnpProbe then
+        assert home.line[l].mem = latest[l] "probe returns a stale value";
+      end;
       SendSrsp(d, RspI, l);
     case RowTableDirty:
       if op = SnpProbe then
@@ -482,6 +511,9 @@ begin
     case RowEarly:
       cover "snoop ahead of the GO" true;
       assert dl.way.state = CacheP "tracker without a reserved way";
+      if op = SnpProbe then
+        assert home.line[l].mem = latest[l] "probe returns a stale value";
+      end;
       SendSrsp(d, RspI, l);
     case RowHeld:
       switch op
@@ -525,10 +557,18 @@ begin
   home.line[l].txn.kind := TxnNone;
 end;
 
+-- the filter home takes snoop data only from a device that it held as
+-- exclusive when it sent the snoop, because it writes the final state at once
 procedure SnoopHolder(e: Device; l: Line; op: RxOp);
 begin
   SendRsp(e, op, l);
-  home.line[l].txn.waiting[e] := true;
+  alias x: home.line[l].txn do
+    x.waiting[e] := true;
+    x.snoop[e] := op;
+    if Filter() then
+      x.owner[e] := home.line[l].dir[e] = DirO;
+    end;
+  end;
 end;
 
 function Waiting(l: Line): boolean;
@@ -536,20 +576,79 @@ begin
   return exists e: Device do home.line[l].txn.waiting[e] end;
 end;
 
+function Locked(l: Line): boolean;
+begin
+  return home.line[l].txn.kind != TxnNone;
+end;
+
 function OtherHolder(l: Line; r: Device): boolean;
 begin
   return exists e: Device do e != r & home.line[l].dir[e] != DirI end;
 end;
 
+function Tracked(l: Line): boolean;
+begin
+  return exists e: Device do home.line[l].dir[e] != DirI end;
+end;
+
+function TrackedCount(): 0..2;
+var n: 0..2;
+begin
+  n := 0;
+  for l: Line do
+    if Tracked(l) then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+-- a request that misses takes a free way or one whose line is not locked
+function WayFor(l: Line): boolean;
+begin
+  return Tracked(l) | TrackedCount() < FilterWays |
+         exists v: Line do v != l & Tracked(v) & !Locked(v) end;
+end;
+
+-- caching home: the host agent gives up its copy
+procedure HostDowngrade(l: Line);
+begin
+  alias h: home.line[l].host do
+    if h.state = CacheM then
+      home.line[l].mem := h.data;
+    end;
+    if h.state = CacheE | h.state = CacheM then
+      cover "host copy downgraded for a device" true;
+      h.state := CacheS;
+    end;
+  end;
+end;
+
+procedure HostInvalidate(l: Line);
+begin
+  alias h: home.line[l].host do
+    if h.state = CacheM then
+      home.line[l].mem := h.data;
+    end;
+    if h.state != CacheI then
+      cover "host copy invalidated for a device" true;
+    end;
+    undefine h;
+    h.state := CacheI;
+  end;
+end;
+
 procedure FinishClaim(r: Device; gone: boolean);
 begin
   for l: Line do
-    if home.line[l].txn.kind != TxnClaim | Waiting(l) then
+    if LineUsed(l) & (home.line[l].txn.kind != TxnClaim | Waiting(l)) then
       return;
     end;
   end;
   for l: Line do
-    EndTxn(l);
+    if LineUsed(l) then
+      EndTxn(l);
+    end;
   end;
   if !gone then
     home.region.kind := OwnerDevice;
@@ -569,8 +668,12 @@ begin
     end;
     switch hl.txn.kind
     case TxnRdShared:
-      if !gone then
-        if OtherHolder(l, r) then
+      if Filter() then
+        if !gone then
+          SendGo(r, l, hl.txn.grant);
+        end;
+      elsif !gone then
+        if OtherHolder(l, r) | hl.host.state = CacheS then
           hl.dir[r] := DirS;
           SendGo(r, l, GrantS);
         else
@@ -581,20 +684,129 @@ begin
       EndTxn(l);
     case TxnRdOwn:
       if !gone then
-        hl.dir[r] := DirO;
+        if !Filter() then
+          hl.dir[r] := DirO;
+        end;
         SendGo(r, l, GrantE);
       end;
       EndTxn(l);
-    case TxnHostProbe:
+    case TxnHostProbe, TxnBackInv:
+      EndTxn(l);
+    case TxnHostRead:
+      assert !(exists e: Device do hl.dir[e] = DirO end)
+        "a device still owns the line at a host read";
+      assert hl.mem = latest[l] "host read returns a stale value";
+      hl.host.data := hl.mem;
+      if Tracked(l) then
+        hl.host.state := CacheS;
+      else
+        hl.host.state := CacheE;
+      end;
       EndTxn(l);
     case TxnHostWrite:
-      hl.mem[hl.txn.byte] := hl.txn.value;
+      if Filter() then
+        hl.mem[hl.txn.byte] := hl.txn.value;
+      else
+        assert !Tracked(l) "a device still holds the line at a host write";
+        hl.host.data := hl.mem;
+        hl.host.data[hl.txn.byte] := hl.txn.value;
+        hl.host.state := CacheM;
+      end;
       latest[l][hl.txn.byte] := hl.txn.value;
       EndTxn(l);
     case TxnClaim:
       FinishClaim(r, gone);
     else
       error "no transaction to finish";
+    end;
+  end;
+end;
+
+-- filter home: the victim way goes to the new line at once, and the old line
+-- stays locked until every holder has answered its SnpInv
+procedure BackInvalidate(v: Line);
+begin
+  alias hl: home.line[v] do
+    cover "back-invalidation" true;
+    StartTxn(v, TxnBackInv);
+    for e: Device do
+      if hl.dir[e] != DirI then
+        SnoopHolder(e, v, SnpInv);
+        hl.dir[e] := DirI;
+      end;
+    end;
+  end;
+end;
+
+-- filter home: the final filter state is written at the decision
+procedure FilterRequest(d: Device; l: Line; own: boolean);
+var chosen: boolean;
+begin
+  alias hl: home.line[l] do
+    if !Tracked(l) & TrackedCount() >= FilterWays then
+      chosen := false;
+      for v: Line do
+        if !chosen & v != l & Tracked(v) & !Locked(v) then
+          BackInvalidate(v);
+          chosen := true;
+        end;
+      end;
+      assert chosen "no way for a request";
+    end;
+
+    if own then
+      StartTxn(l, TxnRdOwn);
+    else
+      StartTxn(l, TxnRdShared);
+    end;
+    hl.txn.requester := d;
+
+    if own then
+      for e: Device do
+        if e != d & hl.dir[e] != DirI then
+          SnoopHolder(e, l, SnpInv);
+          hl.dir[e] := DirI;
+        end;
+      end;
+      hl.dir[d] := DirO;
+      hl.txn.grant := GrantE;
+    elsif exists e: Device do e != d & hl.dir[e] = DirO end then
+      for e: Device do
+        if e != d & hl.dir[e] = DirO then
+          SnoopHolder(e, l, SnpData);
+          hl.dir[e] := DirS;
+        end;
+      end;
+      hl.dir[d] := DirS;
+      hl.txn.grant := GrantS;
+    elsif OtherHolder(l, d) then
+      hl.dir[d] := DirS;
+      hl.txn.grant := GrantS;
+    else
+      hl.dir[d] := DirO;
+      hl.txn.grant := GrantE;
+    end;
+  end;
+end;
+
+procedure CachingRequest(d: Device; l: Line; own: boolean);
+begin
+  alias hl: home.line[l] do
+    if own then
+      StartTxn(l, TxnRdOwn);
+      HostInvalidate(l);
+    else
+      StartTxn(l, TxnRdShared);
+      HostDowngrade(l);
+    end;
+    hl.txn.requester := d;
+
+    for e: Device do
+      if e != d & own & hl.dir[e] != DirI then
+        SnoopHolder(e, l, SnpInv);
+      elsif e != d & !own & hl.dir[e] = DirO then
+        SnoopHolder(e, l, SnpData);
+      end;
     end;
   end;
 end;
@@ -612,19 +824,10 @@ begin
       error "request from a device that holds the line";
     end;
 
-    if own then
-      StartTxn(l, TxnRdOwn);
+    if Filter() then
+      FilterRequest(d, l, own);
     else
-      StartTxn(l, TxnRdShared);
-    end;
-    hl.txn.requester := d;
-
-    for e: Device do
-      if e != d & own & hl.dir[e] != DirI then
-        SnoopHolder(e, l, SnpInv);
-      elsif e != d & !own & hl.dir[e] = DirO then
-        SnoopHolder(e, l, SnpData);
-      end;
+      CachingRequest(d, l, own);
     end;
 
     if !Waiting(l) then
@@ -633,12 +836,20 @@ begin
   end;
 end;
 
+-- a DirtyEvict from a device that the filter holds as sharer only comes from
+-- an entry that SnpData already emptied, so its presence goes too
 procedure StartEviction(d: Device; l: Line; dirty: boolean);
 begin
   alias hl: home.line[l] do
     if dirty then
       if hl.dir[d] = DirO then
         hl.mem := dev[d].edat.data;
+        hl.dir[d] := DirI;
+      elsif hl.dir[d] = DirS then
+        cover "DirtyEvict from a sharer dropped" true;
+        if !Filter() then
+          error "DirtyEvict from a device that shares the line";
+        end;
         hl.dir[d] := DirI;
       else
         cover "stale DirtyEvict dropped" true;
@@ -676,14 +887,17 @@ begin
   end;
 
   for l: Line do
-    alias hl: home.line[l] do
-      assert hl.dir[d] = DirI "claiming device still holds a line";
-      StartTxn(l, TxnClaim);
-      hl.txn.requester := d;
-      for e: Device do
-        if e != d & hl.dir[e] != DirI then
-          cover "claim recalls a copy" true;
-          SnoopHolder(e, l, SnpInv);
+    if LineUsed(l) then
+      alias hl: home.line[l] do
+        assert hl.dir[d] = DirI "claiming device still holds a line";
+        StartTxn(l, TxnClaim);
+        hl.txn.requester := d;
+        HostInvalidate(l);
+        for e: Device do
+          if e != d & hl.dir[e] != DirI then
+            cover "claim recalls a copy" true;
+            SnoopHolder(e, l, SnpInv);
+          end;
         end;
       end;
     end;
@@ -691,13 +905,25 @@ begin
   FinishClaim(d, false);
 end;
 
+-- dirty data that only the device holds is lost
+function HoldsDirty(d: Device; l: Line): boolean;
+begin
+  alias dl: dev[d].line[l] do
+    return dl.way.state = CacheM |
+           (dl.entry.valid & dl.entry.kind != EvictClean & !dl.entry.snooped &
+            (!dl.entry.issued |
+             (dev[d].req.valid & dev[d].req.op = ReqDirtyEvict &
+              dev[d].req.line = l))) |
+           (dev[d].srsp.valid & dev[d].srsp.has_data & dev[d].srsp.line = l);
+  end;
+end;
+
 -- link_active_o falls, the home applies its reset rule and the link restarts
 procedure ResetDevice(d: Device);
 begin
   for l: Line do
     alias hl: home.line[l] do
-      -- dirty data held by the device is lost
-      if hl.dir[d] = DirO | IsSelf(home.region, d) then
+      if HoldsDirty(d, l) then
         latest[l] := hl.mem;
       end;
       hl.dir[d] := DirI;
@@ -705,6 +931,8 @@ begin
         if hl.txn.waiting[d] then
           cover "reset answers a pending snoop" true;
           hl.txn.waiting[d] := false;
+          undefine hl.txn.snoop[d];
+          undefine hl.txn.owner[d];
         end;
         if DeviceTxn(hl.txn.kind) & hl.txn.requester = d then
           hl.txn.gone := true;
@@ -725,12 +953,10 @@ begin
   end;
 end;
 
-startstate
+procedure StartHome(k: HomeKind);
 begin
-  for d: Device do
-    ClearDevice(d);
-  end;
   undefine home;
+  home.kind := k;
   for l: Line do
     for e: Device do
       home.line[l].dir[e] := DirI;
@@ -740,12 +966,44 @@ begin
       latest[l][b] := 0;
     end;
     home.line[l].txn.kind := TxnNone;
+    home.line[l].host.state := CacheI;
   end;
   SetHome(home.region);
+end;
+
+startstate "filter home"
+begin
+  for d: Device do
+    ClearDevice(d);
+  end;
+  StartHome(HomeFilter);
   resets_left := ResetBudget;
 end;
 
+ruleset l: Line do
+  startstate "caching home"
+  begin
+    for d: Device do
+      ClearDevice(d);
+    end;
+    StartHome(HomeCaching);
+    home.used := l;
+    resets_left := ResetBudget;
+  end;
+end;
+
 -- cluster operations and victims
+
+-- with the filter home a device has one miss or eviction at a time and merges
+-- no write into a pending miss
+
+function MayAllocate(d: Device): boolean;
+begin
+  return !Filter() |
+         forall l: Line do
+           dev[d].line[l].trk.state = TrkFree & !dev[d].line[l].entry.valid
+         end;
+end;
 
 function PortOpen(d: Device): boolean;
 begin
@@ -756,7 +1014,8 @@ end;
 ruleset d: Device; l: Line do
 
   rule "cluster read"
-    PortOpen(d) & dev[d].line[l].trk.state = TrkFree
+    LineUsed(l) & PortOpen(d) & dev[d].line[l].trk.state = TrkFree &
+    (Valid(dev[d].line[l].way.state) | MayAllocate(d))
   ==>
   begin
     alias dl: dev[d].line[l] do
@@ -768,18 +1027,30 @@ ruleset d: Device; l: Line do
     end;
   end;
 
-  ruleset b: ByteIndex; v: Value do
+  -- a write always changes the value, so that a stale copy shows, and a
+  -- write to an M line, which would only hide one, is left out
+  ruleset b: ByteIndex do
     rule "cluster write"
-      PortOpen(d)
+      LineUsed(l) & PortOpen(d) &
+      (dev[d].line[l].trk.state != TrkFree -> !Filter()) &
+      dev[d].line[l].way.state != CacheM &
+      (dev[d].line[l].way.state = CacheE | dev[d].line[l].trk.state != TrkFree |
+       MayAllocate(d))
     ==>
+    var v: Value;
     begin
       alias dl: dev[d].line[l] do
+        if dl.trk.state != TrkFree & dl.trk.mask[b] then
+          v := 1 - dl.way.data[b];
+        else
+          v := 1 - latest[l][b];
+        end;
         if dl.trk.state != TrkFree then
           if dl.trk.go then
             cover "write merged after the GO" true;
           end;
           Merge(d, l, b, v);
-        elsif dl.way.state = CacheE | dl.way.state = CacheM then
+        elsif dl.way.state = CacheE then
           dl.way.data[b] := v;
           dl.way.state := CacheM;
           latest[l][b] := v;
@@ -792,7 +1063,7 @@ ruleset d: Device; l: Line do
   end;
 
   rule "evict victim"
-    Valid(dev[d].line[l].way.state)
+    Valid(dev[d].line[l].way.state) & MayAllocate(d)
   ==>
   begin
     Evict(d, l);
@@ -934,6 +1205,7 @@ ruleset d: Device; i: 0..RxDepth-1 do
 
   rule "snoop"
     i < dev[d].rx.count & !RxIsRsp(dev[d].rx.msg[i].op) & !RspAhead(d, i) &
+    !dev[d].srsp.valid &
     !SnoopWaits(d, i)
   ==>
   var m: RxMsg;
@@ -945,13 +1217,15 @@ ruleset d: Device; i: 0..RxDepth-1 do
 
 end;
 
--- ownership flips, any target at any time
+-- ownership flips between the home and the flipping device at any time,
+-- with the caching home only
 
 ruleset d: Device; k: OwnerKind; e: Device do
   rule "start flip"
+    !Filter() &
     dev[d].flip.state = FlipIdle &
     !(k = OwnerHome & IsHome(dev[d].owner)) &
-    !(k = OwnerDevice & IsSelf(dev[d].owner, e))
+    !(k = OwnerDevice & (e != d | IsSelf(dev[d].owner, e)))
   ==>
   begin
     dev[d].flip.state := FlipDrain;
@@ -959,6 +1233,30 @@ ruleset d: Device; k: OwnerKind; e: Device do
     if k = OwnerDevice then
       dev[d].flip.target.dev := e;
     end;
+  end;
+end;
+
+function LineOp(op: ReqOp): boolean;
+begin
+  return op != ReqRegionClaim & op != ReqRegionRelease;
+end;
+
+-- the caching home takes one transaction at a time, and the filter home a
+-- request whose line is not locked and that finds a way
+function HomeTakes(d: Device): boolean;
+begin
+  alias r: dev[d].req do
+    if !Filter() then
+      return forall l: Line do !Locked(l) end;
+    end;
+    if !LineOp(r.op) then
+      return forall l: Line do !Locked(l) end;
+    end;
+    if Locked(r.line) then
+      return false;
+    end;
+    return (r.op != ReqRdShared & r.op != ReqRdOwn) | !IsHome(home.region) |
+           WayFor(r.line);
   end;
 end;
 
@@ -994,26 +1292,30 @@ ruleset d: Device do
     end;
   end;
 
+  -- the slice model checks a falling link with the filter home
   rule "device reset"
-    resets_left > 0
+    !Filter() & resets_left > 0
   ==>
   begin
     resets_left := resets_left - 1;
     ResetDevice(d);
   end;
 
-  -- one transaction per line, evictions included
   rule "home takes request"
     dev[d].req.valid &
-    forall l: Line do home.line[l].txn.kind = TxnNone end &
-    (dev[d].req.op != ReqDirtyEvict | dev[d].edat.valid)
+    (dev[d].req.op != ReqDirtyEvict | dev[d].edat.valid) &
+    HomeTakes(d)
   ==>
   var op: ReqOp;
       l: Line;
   begin
     op := dev[d].req.op;
-    if op != ReqRegionClaim & op != ReqRegionRelease then
+    if LineOp(op) then
       l := dev[d].req.line;
+      if Filter() & !Tracked(l) & (op = ReqRdShared | op = ReqRdOwn) &
+         TrackedCount() >= FilterWays then
+        cover "request takes a way from another line" true;
+      end;
     end;
     ClearReq(d);
     switch op
@@ -1044,46 +1346,79 @@ ruleset d: Device do
     undefine dev[d].srsp;
     dev[d].srsp.valid := false;
     alias hl: home.line[m.line] do
-      if hl.txn.kind = TxnNone then
-        error "snoop response without a transaction";
-      end;
-      if !hl.txn.waiting[d] then
+    alias x: home.line[m.line].txn do
+      if x.kind = TxnNone | !x.waiting[d] then
         error "unexpected snoop response";
       end;
-      if m.has_data & hl.dir[d] = DirO then
-        hl.mem := m.data;
-      end;
-      switch m.op
-      case RspI:
-        hl.dir[d] := DirI;
-      case RspS:
-        if hl.dir[d] = DirI then
-          error "RspS from a device that holds nothing";
+      switch x.snoop[d]
+      case SnpInv:
+        if m.op != RspI then
+          error "SnpInv answered other than RspI";
         end;
-        hl.dir[d] := DirS;
-      case RspV:
+      case SnpData:
+        if m.op = RspV then
+          error "SnpData answered RspV";
+        end;
+      case SnpProbe:
+        if m.op = RspS then
+          error "SnpProbe answered RspS";
+        end;
       end;
-      hl.txn.waiting[d] := false;
+
+      if m.has_data then
+        if (Filter() & x.owner[d]) | (!Filter() & hl.dir[d] = DirO) then
+          if x.kind = TxnBackInv then
+            cover "back-invalidation writes dirty data" true;
+          end;
+          if x.kind = TxnHostWrite then
+            cover "host write merges over owner data" true;
+          end;
+          hl.mem := m.data;
+        else
+          error "snoop data from a device that does not own the line";
+        end;
+      end;
+
+      if !Filter() then
+        switch m.op
+        case RspI:
+          hl.dir[d] := DirI;
+        case RspS:
+          if hl.dir[d] = DirI then
+            error "RspS from a device that holds nothing";
+          end;
+          hl.dir[d] := DirS;
+        case RspV:
+          if hl.dir[d] = DirI then
+            error "RspV from a device that holds nothing";
+          end;
+        end;
+      end;
+
+      x.waiting[d] := false;
+      undefine x.snoop[d];
+      undefine x.owner[d];
       if !Waiting(m.line) then
         FinishTxn(m.line);
       end;
+    end;
     end;
   end;
 
 end;
 
--- host agent, which caches nothing and is refused while a device owns the
--- region
+-- host side: the caching home's host agent reads and writes through its own
+-- copy, and the filter home's host port keeps none and reads with SnpProbe
 
 ruleset l: Line do
 
   rule "host probe"
-    home.line[l].txn.kind = TxnNone &
-    IsHome(home.region)
+    Filter() & !Locked(l) & IsHome(home.region)
   ==>
   begin
     alias hl: home.line[l] do
       if exists e: Device do hl.dir[e] = DirO end then
+        cover "host read probes the owner" true;
         StartTxn(l, TxnHostProbe);
         for e: Device do
           if hl.dir[e] = DirO then
@@ -1096,19 +1431,58 @@ ruleset l: Line do
     end;
   end;
 
-  ruleset b: ByteIndex; v: Value do
+  rule "host read"
+    !Filter() & LineUsed(l) & !Locked(l) & IsHome(home.region)
+  ==>
+  begin
+    alias hl: home.line[l] do
+      if hl.host.state != CacheI then
+        assert hl.host.data = latest[l] "host hit returns a stale value";
+      else
+        StartTxn(l, TxnHostRead);
+        for e: Device do
+          if hl.dir[e] = DirO then
+            SnoopHolder(e, l, SnpData);
+          end;
+        end;
+        if !Waiting(l) then
+          FinishTxn(l);
+        end;
+      end;
+    end;
+  end;
+
+  rule "host evict"
+    !Filter() & home.line[l].host.state != CacheI & !Locked(l)
+  ==>
+  begin
+    HostInvalidate(l);
+  end;
+
+  ruleset b: ByteIndex do
     rule "host write"
-      home.line[l].txn.kind = TxnNone &
-      IsHome(home.region)
+      LineUsed(l) & !Locked(l) & IsHome(home.region) &
+      home.line[l].host.state != CacheM
     ==>
+    var v: Value;
     begin
+      v := 1 - latest[l][b];
       alias hl: home.line[l] do
+        if hl.host.state = CacheE then
+          hl.host.data[b] := v;
+          hl.host.state := CacheM;
+          latest[l][b] := v;
+          return;
+        end;
         StartTxn(l, TxnHostWrite);
         hl.txn.byte := b;
         hl.txn.value := v;
         for e: Device do
           if hl.dir[e] != DirI then
             SnoopHolder(e, l, SnpInv);
+            if Filter() then
+              hl.dir[e] := DirI;
+            end;
           end;
         end;
         if !Waiting(l) then
@@ -1131,6 +1505,9 @@ begin
       n := n + 1;
     end;
   end;
+  if home.line[l].host.state = CacheE | home.line[l].host.state = CacheM then
+    n := n + 1;
+  end;
   return n;
 end;
 
@@ -1143,6 +1520,9 @@ begin
       n := n + 1;
     end;
   end;
+  if home.line[l].host.state = CacheS then
+    n := n + 1;
+  end;
   return n;
 end;
 
@@ -1153,9 +1533,10 @@ invariant "single writer or many readers"
 
 invariant "every valid copy holds the latest value"
   forall l: Line do
-    forall d: Device do
-      Valid(dev[d].line[l].way.state) -> dev[d].line[l].way.data = latest[l]
-    end
+    (forall d: Device do
+       Valid(dev[d].line[l].way.state) -> dev[d].line[l].way.data = latest[l]
+     end) &
+    (Valid(home.line[l].host.state) -> home.line[l].host.data = latest[l])
   end;
 
 invariant "no request while the line's writeback is pending"
@@ -1163,11 +1544,22 @@ invariant "no request while the line's writeback is pending"
     dev[d].line[l].trk.state = TrkSent -> !dev[d].line[l].entry.valid
   end end;
 
+-- the filter home clears a holder's presence when it sends the SnpInv
 invariant "directory covers every copy of a home line"
   forall d: Device do forall l: Line do
     (Valid(dev[d].line[l].way.state) & !dev[d].line[l].way.local) ->
-      home.line[l].dir[d] != DirI
+      (home.line[l].dir[d] != DirI |
+       (Locked(l) & home.line[l].txn.waiting[d] &
+        home.line[l].txn.snoop[d] = SnpInv))
   end end;
+
+invariant "the filter holds at most its ways"
+  Filter() -> TrackedCount() <= FilterWays;
+
+invariant "a line under back-invalidation has no filter entry"
+  forall l: Line do
+    home.line[l].txn.kind = TxnBackInv -> !Tracked(l)
+  end;
 
 function Quiet(): boolean;
 begin
@@ -1203,3 +1595,23 @@ cover "miss waits on its line's writeback"
 
 cover "request credit held while a snoop response drains"
   exists d: Device do dev[d].req_credits = 0 & dev[d].srsp.valid end;
+
+cover "request waits behind a back-invalidation of its line"
+  exists d: Device do
+    dev[d].req.valid & LineOp(dev[d].req.op) &
+    home.line[dev[d].req.line].txn.kind = TxnBackInv
+  end;
+
+cover "request waits for a locked way"
+  exists d: Device do
+    dev[d].req.valid & (dev[d].req.op = ReqRdShared | dev[d].req.op = ReqRdOwn) &
+    Filter() & !Locked(dev[d].req.line) & !WayFor(dev[d].req.line)
+  end;
+
+cover "back-invalidation answered from the table"
+  exists l: Line do
+    home.line[l].txn.kind = TxnBackInv &
+    exists d: Device do
+      home.line[l].txn.waiting[d] & dev[d].line[l].entry.valid
+    end
+  end;
