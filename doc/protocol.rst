@@ -559,6 +559,44 @@ Home models
 ===========
 
 For the home agent, ``make model`` checks the message protocol with back-invalidation and host
-accesses through the home, and a cycle-by-cycle model of one slice with two devices, one filter
-set of two ways and two transactions, chaining and back-invalidation, for ownership, data, order
+accesses through the home, and a cycle-by-cycle model of one slice, for ownership, data, order
 and deadlock.
+
+The protocol model holds two instances and one of two homes, chosen by the start state, so that
+one run checks both. The behavioral home keeps a directory of one line and a host agent that
+caches the line. The filter home has two lines of one region that share one filter way, so a
+request for one line back-invalidates the other. It writes the final filter state when it takes
+a request and locks each line for one transaction at a time. Its host port reads with SnpProbe
+to an exclusive holder and writes after SnpInv to every holder. The run took 1,850,204 states.
+Beyond what the device's model leaves out, it leaves out the following:
+
+* With the behavioral home, the host agent's probe read, and flips of a device to a region that
+  another instance owns.
+* With the filter home, ownership flips, claims, device resets, a second filter way, memory
+  latency and memory errors. Each instance has one miss or one eviction at a time.
+* A write to a line already in M. A line is one byte with two values, and a host write replaces
+  the whole line.
+* Arrival order at the filter home. Waiting requests are taken in any order.
+
+The slice model holds one slice cycle by cycle from S0 to S2, with two instances, one filter set
+of two ways, two transactions, the reserved back-invalidation entry and three lines that map to
+the set. It has the intake priority, the S1 search and locked-way mask that skip a transaction
+ending in that cycle, the same-set hold, chaining behind the youngest transaction, back-
+invalidation, a transaction that ends only when its snoops, its message and its memory responses
+are done, one claim walk and one falling link with presence masked and pending snoops answered
+RspI. The run took 1,521,256 states. It leaves out the following:
+
+* The filter RAM and its bypass, and the S2 correction of the search (the hold makes it
+  unreachable with one set, which the model asserts).
+* Other slices, link arbitration and credits, the host port, memory errors and region messages.
+* Runs longer than three operations, one link fall and one claim. Each instance has one
+  operation outstanding at a time.
+* The stall on a fully locked set, a woken waiter parking on a busy reserved entry, and the
+  deadlock that the reserved entry prevents, which needs four operations.
+* A back-invalidation that takes an ordinary free entry. The model gives it the reserved entry
+  only, while the slice takes any free entry and the reserved one as a fallback.
+
+The models fixed these points of the specification: snoop data from the device that the filter
+held as exclusive is written to memory for RdOwn as well, a DirtyEvict from a device held only
+as a sharer is stale and clears its presence, a request answered GO_ERR clears the requester's
+presence, and snoop data wins over a memory read that returns later.
