@@ -596,7 +596,8 @@ RspI. The run took 1,521,256 states. It leaves out the following:
 * A back-invalidation that takes an ordinary free entry. The model gives it the reserved entry
   only, while the slice takes any free entry and the reserved one as a fallback.
 
-The models fixed these points of the specification: snoop data from the device that the filter
-held as exclusive is written to memory for RdOwn as well, a DirtyEvict from a device held only
-as a sharer is stale and clears its presence, a request answered GO_ERR clears the requester's
-presence, and snoop data wins over a memory read that returns later.
+Writing and running the models settled four points, which the home must follow: snoop data
+from the device that the filter held as exclusive is written to memory for RdOwn as well, a
+DirtyEvict from a device held only as a sharer is stale and clears its presence, a request
+answered GO_ERR clears the requester's presence, and snoop data wins over a memory read that
+returns later. Directed tests of these four points against the RTL are not written yet.
