@@ -55,6 +55,9 @@ elab: | $(BUILD)
 # the device's list, then the home agent's (its unit testbench, the four-instance testbench and
 # the home alone at its ports)
 TEST_LISTS := dv/regress.txt dv/regress_home.txt
+
+# wall-clock limit of one run in seconds; the home's runs at 2,048 filter sets are the longest
+TEST_TIMEOUT ?= 2400
 RANDOM_INIT_SUITES := top:chc_dcc,top16:chc_dcc,bank:chc_bank,trk:chc_mshr
 RANDOM_INIT_SUITES := $(RANDOM_INIT_SUITES),home:chc_home,slice:chc_home_slice,slice64:chc_home_slice
 
@@ -62,7 +65,7 @@ test:
 	@mkdir -p $(BUILD)/test
 	python3 dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' \
 	  --random-init-suites $(RANDOM_INIT_SUITES) $(addprefix --list ,$(TEST_LISTS)) \
-	  --known dv/known_failures.txt \
+	  --known dv/known_failures.txt --timeout $(TEST_TIMEOUT) \
 	  --jobs $(JOBS) --out $(BUILD)/test $(if $(ONLY),--only '$(ONLY)',--require-events)
 
 # proofs of the trackers and the ordering table at eight entries

@@ -10,6 +10,12 @@ AXI4 master without host messages.
 This is release 1.0 of the block. Its layout is done at 64 KiB per instance (`Sets=16`), and the
 full-size instance (`Sets=256`) is synthesized and timed.
 
+The repository also holds `chc_home`, the host-side home agent that serves the four instances of
+a die and the host. It keeps a snoop filter of the lines that the devices hold and snoops only
+the devices that the filter names. The home agent is built and runs in `make test`, but it is not
+yet closed: its coverage, proofs, full-size timing and layout are still to come (see the known
+issues).
+
 ```
                  cluster AXI4 slave (512-bit data, 48-bit address, 6-bit ID)
                                      |
@@ -42,18 +48,42 @@ full-size instance (`Sets=256`) is synthesized and timed.
                               host home agent
 ```
 
+### Home agent
+
+```
+        device links x4 (REQ, EDAT, SRSP in; RSP, FDAT, SNP out; link_active)
+                                     |
+                  +------------------------------------------+
+                  |  chc_home_link x4: receive registers,    |
+                  |  REQ/EDAT/SRSP buffers split by slice,   |      host AXI4 slave
+                  |  credits, RSP+FDAT and SNP arbiters      |             |
+                  +------------------------------------------+      +--------------+
+                     | requests, snoop responses  ^ answers,       | chc_home_host|
+                     v by line address [7:6]      | snoops         | 32 reads, 32 |
+   +-------------------------------------------------------+       | writes, per- |
+   | chc_home_slice x4                                     |<----->| ID order     |
+   |  S0 intake, S1 filter row and transaction search,     |       +--------------+
+   |  S2 decide; snoop filter SfSets x 16 ways (inclusive, |
+   |  back-invalidation); 128 transactions with chains and |       +--------------+
+   |  the reserved entry; data buffer; memory master       |<----->|chc_home_region|
+   +-------------------------------------------------------+ owner | owner table, |
+            |  AXI4 memory master per slice (ID = transaction) lookup| claims, walks|
+            v                                                      +--------------+
+      host memory and HBM                                  chc_home_regs: APB4, irq_o
+```
+
 ## Contents
 
 | folder | contents |
 | --- | --- |
-| `rtl/` | the RTL, `chc_dcc.f` (product file list) and `chc_macro_models.f` (simulation models of the 1R1W register-file macros) |
-| `dv/` | unit testbenches of the primitives, the bank pipeline and the trackers with the table, the four-instance top-level testbench with its behavioral home, the regression list and its runners |
-| `doc/` | `interface.rst` (ports, messages, registers, ordering), `protocol.rst`, `microarchitecture.rst`, `design_review.rst`, `verification.rst` |
-| `model/` | Murphi models of the message protocol and of one bank pipeline |
+| `rtl/` | the RTL, `chc_dcc.f` (product file list), `chc_home.f` (the home agent) and `chc_macro_models.f` (simulation models of the 1R1W register-file macros) |
+| `dv/` | unit testbenches of the primitives, the bank pipeline, the trackers with the table and the home's slice, the four-instance top-level testbench with its behavioral home, the home agent's two testbenches (`dv/home/`, four instances against `chc_home`, and `dv/home_port/`, `chc_home` alone with scripted device links), the regression lists (`dv/regress.txt`, `dv/regress_home.txt`) and their runners |
+| `doc/` | `interface.rst` (ports, messages, registers, ordering), `protocol.rst`, `microarchitecture.rst`, `design_review.rst`, `verification.rst`, and for the home agent `home_interface.rst` and `home_microarchitecture.rst` |
+| `model/` | Murphi models of the message protocol (with the home's back-invalidation and host port), of one bank pipeline and of one home slice |
 | `formal/` | proofs of the trackers and the ordering table at eight entries |
 | `syn/` | timing constraints, and the layout config, hooks and report check in `syn/pnr/` |
-| `sw/` | `chc_dcc_regs.h`, the software view of the APB registers |
-| `mutants/` | the table of deliberate test bugs, its waivers and the scripts that draw and run them |
+| `sw/` | `chc_dcc_regs.h` and `chc_home_regs.h`, the software view of the APB registers |
+| `mutants/` | the tables of deliberate test bugs (`table.tsv` for the device, `home_table.tsv` for the home agent), their waivers and the scripts that draw and run them |
 | `tools/` | tool bindings of the Makefile and their versions (see `tools/README.rst`) |
 
 ## Use
@@ -63,20 +93,20 @@ checking that the tools are installed.
 
 | target | what it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the product build (`Sets=256`) and the layout-size build (`Sets=16`), with every waiver and its reason in `rtl/lint/waivers.vlt` |
-| `make test` | every line of `dv/regress.txt` in the simulator, in parallel, one line per run and a closing count, then a table of the event points summed over all runs. The full list fails when any event point stays at zero. `ONLY=regex` runs a subset |
-| `make elab` | synthesis lint of the whole design for both builds (no latch, loop, undriven or multiply driven net) |
-| `make mutants` | each row of `mutants/table.tsv` of the units in `mutants/enabled.txt`, applied to a copy and run against its test |
+| `make lint` | Verilator `-Wall` and slang on the device's product build (`Sets=256`) and layout-size build (`Sets=16`), and on the home agent's product build (`SfSets=2048`) and layout-size build (`SfSets=64`), with every waiver and its reason in `rtl/lint/waivers.vlt` |
+| `make test` | every line of `dv/regress.txt` and `dv/regress_home.txt` in the simulator, in parallel, one line per run and a closing count, then a table of the event points summed over all runs. The full list fails when any event point stays at zero. `ONLY=regex` runs a subset |
+| `make elab` | synthesis lint of the whole device and the whole home agent, both builds of each (no latch, loop, undriven or multiply driven net) |
+| `make mutants` | each row of `mutants/table.tsv` of the units in `mutants/enabled.txt`, and of `mutants/home_table.tsv` of the units in `mutants/home_enabled.txt`, applied to a copy and run against its test |
 | `make formal` | the SymbiYosys proofs of `formal/`, each of which must pass |
-| `make coverage` | the whole list under Verilator, line and branch coverage of `rtl/` against 90%, exclusions in `dv/coverage_exclusions.txt` |
-| `make test-verilator` | the whole list under Verilator without coverage |
-| `make model` | the two Murphi models with rumur, outside CI |
+| `make coverage` | the device's list (`dv/regress.txt`) under Verilator, line and branch coverage of the device's RTL against 90%, exclusions in `dv/coverage_exclusions.txt` |
+| `make test-verilator` | the device's list under Verilator without coverage |
+| `make model` | the three Murphi models with rumur, outside CI |
 | `make synth` | synthesis and timing of one full-size instance, outside CI |
 | `make pnr` | synthesis of one instance at `Sets=16` (64 KiB per instance) and its layout under the stock OpenROAD flow from one config (`syn/pnr/config.mk`) and the SDC of `make synth`, outside CI. It stops after global route unless `PNR_STAGE=finish` is given, and `syn/pnr/check_layout.py` fails it on any missing report or unmet figure |
 | `make equivalence` | equivalence of the `Sets=16` instance with the RTL, outside CI. Without `NETLIST` a netlist that keeps the seven units is checked unit by unit, and `NETLIST=FILE` checks a flat netlist (such as the layout's `6_final.v`) or a layout database whole |
 | `make gls` | the synthesized `Sets=16` netlist of `make pnr` in all four instances of the top-level testbench, from X, tests `hot_set` and `reset_one_instance`, with every control output checked known, outside CI |
 
-A run of `.ci/run` on a clean clone took 23 minutes on eight cores, while an equivalence check
+A run of `.ci/run` on a clean clone, before the home agent's runs were added, took 23 minutes on eight cores, while an equivalence check
 ran beside it. The tools behind each
 step and their versions are listed in `tools/README.rst`. Top-level and unit runs of the tag
 pipeline and the trackers start every flop of the unit from a random value drawn from the run's
@@ -118,6 +148,36 @@ corner cases of the specification, errors that meet in one cycle or one burst, a
 `doc/design_review.rst`. Hot-set and flip runs also run at `Sets=16`, the layout size (suite
 `top16`).
 
+The home agent's features below also run in `make test` (suites `slice` and `home`).
+
+- Four device links with receive registers, REQ, EDAT and SRSP buffers split by slice, credits
+  returned when a message enters a transaction, round-robin RSP+FDAT and SNP arbiters that send
+  only with the device's credits, and unexpected messages dropped, logged and their credits
+  returned.
+- Four slices interleaved by address bits [7:6], each with the three-stage filter pipeline (the
+  published hashed index, pseudo-LRU in the row, bypasses of the last two row writes and the
+  same-set hold), an inclusive snoop filter of `SfSets` sets by 16 ways with back-invalidation,
+  128 transactions with same-line chains in arrival order and the reserved back-invalidation
+  entry, every rule of the decision table, GO with its data after all snoops, the end of a
+  transaction only after its last link message and every memory write response, a data buffer
+  split by entry parity, and an AXI4 memory master with the transaction index as ID.
+- The I/O-coherent host port: single-beat full-line reads and writes with strobes, SLVERR for
+  every other burst and for device-owned regions, per-ID order, 32 reads and 32 writes in flight,
+  a read and a write to one line in acceptance order.
+- The region unit with the 1,024-region owner table, claims with the recall walk and RegionAck
+  only when no transaction of the region is live, releases and refusals, and the directory walk
+  after a device's link falls (home rule 9, with presence masked and snoops to the device
+  answered RspI until the walk ends).
+- APB4 registers with counters, sticky error status, first-error capture, interrupts and the owner
+  table, described in `doc/home_interface.rst` and `sw/chc_home_regs.h`, and the init walk after
+  a home reset.
+
+`dv/unit/slice` tests one slice against its own reference model. `dv/home` runs four instances
+against `chc_home`, with host memory and HBM models (HBM shared with the devices' own masters,
+late write responses, reads that pass writes across IDs), host AXI4 masters, the cluster masters,
+the transaction-level model, scoreboard and link checkers. `dv/home_port` drives `chc_home` alone
+through scripted device links, so that it can send messages that no state expects.
+
 ## Measured results
 
 | figure | target | measured | measured by |
@@ -126,7 +186,7 @@ corner cases of the specification, errors that meet in one cycle or one burst, a
 | streaming read misses, every victim dirty, 120-cycle round trip | 0.45 lines per cycle | 0.482 | `make test`, run `top.stream_miss_read.1` |
 | streaming write misses, same conditions | 0.45 lines per cycle | 0.482 | `make test`, run `top.stream_miss_write.1` |
 | snoop without conflict, SNP in to SRSP out | 12 cycles | 8 | `make test`, runs `top.snoop_latency.1` and `.2` |
-| race rate in hot-set runs, misses and snoops meeting a pending writeback | one per 500 cycles per instance | one per 49 to 108 cycles | `make test`, runs `top.hot_set.*` and `top16.hot_set.*` |
+| race rate in hot-set runs, misses and snoops meeting a pending writeback | one per 500 cycles per instance | one per 49.9 to 103.5 cycles | `make test`, runs `top.hot_set.*` and `top16.hot_set.*` |
 | line coverage of `rtl/`, four exclusions | 90% | 100.0% (1,919 of 1,919), 99.5% without exclusions | `make coverage` |
 | branch coverage of `rtl/`, four exclusions | 90% | 99.7% (648 of 650), 99.1% without exclusions | `make coverage` |
 | proofs of trackers and table at eight entries | every proof passes | 19 of 19 tasks pass (k-induction), 213 s with eight jobs | `make formal` |
@@ -147,20 +207,67 @@ corner cases of the specification, errors that meet in one cycle or one burst, a
 | synthesized `Sets=16` netlist against the RTL, unit by unit | equivalent | 11 of 11 checks equivalent (seven units, the four banks each checked, and the top) | `make equivalence` |
 | synthesized `Sets=16` netlist in four-state simulation from X | one top-level test passes, every control output known after reset | `hot_set` (12,590 cycles) and `reset_one_instance` (4,957 cycles) pass on seed 1, and all 20 control outputs of each instance are known in every cycle from the first edge in reset | `make gls` |
 
+The device figures of synthesis, layout, equivalence and gate-level simulation above were measured
+before the home snoop tag widened from 8 to 9 bits, which adds about ten flops to each instance
+and one bit to `snp_msg_i` and `srsp_msg_o`. The simulation figures were measured again after it.
+
+Home agent:
+
+| figure | target | measured | measured by |
+| --- | --- | --- | --- |
+| four instances streaming reads at once through `chc_home`, every victim dirty, 120-cycle unloaded round trip | 0.45 lines per cycle per instance | 0.344 (slowest instance), missed | `make test`, run `home.stream_read.1` |
+| the same with write misses | 0.45 lines per cycle per instance | 0.343 (slowest instance), missed | `make test`, run `home.stream_write.1` |
+| back-invalidations in hot-set runs at 16 filter sets | one per 500 cycles per slice | one per 36 to 290 cycles per slice | `make test`, runs `home.hot_set.*` |
+| chained waiters in the same runs | one per 500 cycles per slice | one per 42 to 234 cycles per slice | `make test`, runs `home.hot_set.*` |
+| back-invalidations and chained waiters in the slice's own hot-set runs | one per 500 cycles | more than 2,000 of each in about 20,300 cycles (seeds 1 to 4) | `make test`, runs `slice.hot_set.*` |
+| mutants of the home's table | every row killed, at most two waived | 27 killed, H03 waived, H18 and H23 survive (their units, the link and the host port, are not yet in CI) | `python3 mutants/run.py --table mutants/home_table.tsv --units slice,link,host,region,regs`, the script behind `make mutants` |
+
 The synthesis tool spends spare time on area, so the written netlist's slack moves with equivalent
 RTL and constraints (+39.9 to +126.3 ps seen before, +61.4 ps now). The ports are timed against a
 virtual clock with the latency of the clock tree, as `syn/chc_dcc.sdc` explains. The layout run
 above took 26 minutes on eight cores shared with other work, with a peak of 9.7 GB.
 
-`make model` checks the protocol model (two instances, the home and one line, with evictions,
-snoop conflicts, region claims and releases and a reset) in 1,699,004 states and the pipeline
-model (one bank with two trackers and two table entries) in 1,138,798 states, each with no error
-and each within five minutes. `doc/protocol.rst` says what each model leaves out.
+`make model` checks the protocol model (two instances and either the behavioral home with its
+caching host agent or the filter home with back-invalidation and the host port) in 1,850,204
+states, the pipeline model (one bank with two trackers and two table entries) in 1,138,798 states
+and the slice model (one home slice with two instances, one filter set of two ways, two
+transactions and the reserved entry) in 1,521,256 states, each with no error and each within
+five minutes. `doc/protocol.rst` says what each model leaves out.
 
 ## Known issues
 
 Each line is a failing check, a missed target or a part not built yet, with its reason. None is a
-known data corruption, hang or missing feature.
+known data corruption or hang of the device. The home agent is not yet closed, and its lines come
+first.
+
+- `home.stream_read.1` and `home.stream_write.1` miss the home's streaming target: 0.344 and 0.343
+  lines per cycle per instance against 0.45, on the first attempt. Slices answer a request about
+  96 cycles after taking it, and the devices report their tracker pools full. The cause is not
+  found yet.
+- `home.credits_zero.1` fails. A slice sends one snoop and one response at a time, so a snoop
+  that waits for an SNP credit of one device holds back the slice's later snoops and answers to
+  the other devices. Traffic that needs nothing from the device without credits should go on.
+- `make coverage`, `make formal`, `make synth`, `make pnr`, `make equivalence` and `make gls` do
+  not cover the home agent yet. An early synthesis of the full-size home outside the Makefile
+  found that the paths from the picks of the transaction table's 128-entry arbiters miss
+  333 MHz in the written netlist before repair. Fixes are known (one-hot picks in place of the
+  index encode and decode) and not made.
+- Mutants H18 (a push into a full request list of the link) and H23 (the host port's read
+  arbiter over the slices held at one priority) survive and need new tests, so the link and host
+  port shares of `mutants/home_table.tsv` are not in CI. H03 is waived: its line feeds only two
+  assertions.
+- The slice model found four points that the home must follow (protocol document, "Home
+  models"). Directed tests of them against the RTL are not written yet, and the model gives a
+  back-invalidation the reserved entry only, while the slice takes any free entry first.
+- `CNT_STALE` can count an eviction that is discarded unanswered, when its device's link falls in
+  the cycle that it is decided. This was found by reading the RTL, not in a run.
+- A slice gave a waiting walk step up to 13 cycles under traffic in the slice unit tests, where
+  its microarchitecture says one cycle in eight.
+- The SRSP buffers of the links (8 x 524 bits each) are flops rather than RAM, because four
+  slices read their heads in the same cycle, as with the EDAT buffers.
+- The home's testbenches compile the primitives that the device and the home share twice, which
+  the simulator accepts with a warning, and they run in the simulator only, not under Verilator
+  in CI.
 
 - The register-to-register margin of `make synth` (+61.4 ps in the written netlist, +8.3 ps by the
   estimate after repair) is thin at full size. The layout at `Sets=16` keeps +459.2 ps at WC.
