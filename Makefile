@@ -68,6 +68,15 @@ test:
 	  --known dv/known_failures.txt --timeout $(TEST_TIMEOUT) \
 	  --jobs $(JOBS) --out $(BUILD)/test $(if $(ONLY),--only '$(ONLY)',--require-events)
 
+# runs too long for CI: the device reset at 2,048 filter sets, whose directory walks alone take
+# more than 8,000 cycles each
+.PHONY: test-long
+test-long:
+	@mkdir -p $(BUILD)/test-long
+	python3 dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' \
+	  --random-init-suites $(RANDOM_INIT_SUITES) --list dv/regress_long.txt \
+	  --known dv/known_failures.txt --timeout 7200 --jobs $(JOBS) --out $(BUILD)/test-long
+
 # proofs of the trackers and the ordering table at eight entries
 FORMAL_JOBS ?= $(JOBS)
 

@@ -100,6 +100,7 @@ checking that the tools are installed.
 | `make formal` | the SymbiYosys proofs of `formal/`, each of which must pass |
 | `make coverage` | the device's list (`dv/regress.txt`) under Verilator, line and branch coverage of the device's RTL against 90%, exclusions in `dv/coverage_exclusions.txt` |
 | `make test-verilator` | the device's list under Verilator without coverage |
+| `make test-long` | the runs of `dv/regress_long.txt`, too long for CI, outside CI |
 | `make model` | the three Murphi models with rumur, outside CI |
 | `make synth` | synthesis and timing of one full-size instance, outside CI |
 | `make pnr` | synthesis of one instance at `Sets=16` (64 KiB per instance) and its layout under the stock OpenROAD flow from one config (`syn/pnr/config.mk`) and the SDC of `make synth`, outside CI. It stops after global route unless `PNR_STAGE=finish` is given, and `syn/pnr/check_layout.py` fails it on any missing report or unmet figure |
@@ -244,6 +245,10 @@ first.
   lines per cycle per instance against 0.45, on the first attempt. Slices answer a request about
   96 cycles after taking it, and the devices report their tracker pools full. The cause is not
   found yet.
+- `home.reset_device.1`, the device reset in mid-traffic at 2,048 filter sets, runs outside CI
+  (`make test-long`). Each directory walk takes more than 8,000 cycles at that size, and on the
+  loaded machine of this session the run gave no verdict within 30 minutes, so whether it passes
+  is not known. The same test at 16 filter sets (`home.reset_device.2`) runs in CI.
 - `home.credits_zero.1` fails. A slice sends one snoop and one response at a time, so a snoop
   that waits for an SNP credit of one device holds back the slice's later snoops and answers to
   the other devices. Traffic that needs nothing from the device without credits should go on.
