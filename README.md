@@ -218,9 +218,9 @@ Home agent:
 | --- | --- | --- | --- |
 | four instances streaming reads at once through `chc_home`, every victim dirty, 120-cycle unloaded round trip | 0.45 lines per cycle per instance | 0.344 (slowest instance), missed | `make test`, run `home.stream_read.1` |
 | the same with write misses | 0.45 lines per cycle per instance | 0.343 (slowest instance), missed | `make test`, run `home.stream_write.1` |
-| back-invalidations in hot-set runs at 16 filter sets | one per 500 cycles per slice | one per 36 to 290 cycles per slice | `make test`, runs `home.hot_set.*` |
-| chained waiters in the same runs | one per 500 cycles per slice | one per 42 to 234 cycles per slice | `make test`, runs `home.hot_set.*` |
-| back-invalidations and chained waiters in the slice's own hot-set runs | one per 500 cycles | more than 2,000 of each in about 20,300 cycles (seeds 1 to 4) | `make test`, runs `slice.hot_set.*` |
+| back-invalidations in hot-set runs at 16 filter sets | one per 500 cycles per slice | one per 36.3 to 263.7 cycles per slice | `make test`, runs `home.hot_set.*` |
+| chained waiters in the same runs | one per 500 cycles per slice | one per 41.7 to 239.9 cycles per slice | `make test`, runs `home.hot_set.*` |
+| back-invalidations and chained waiters in the slice's own hot-set runs | one per 500 cycles | 2,046 to 2,121 back-invalidations and 3,611 to 3,871 chained waiters in about 20,350 cycles (seeds 1 to 4) | `make test`, runs `slice.hot_set.*` |
 | mutants of the home's table | every row killed, at most two waived | 27 killed, H03 waived, H18 and H23 survive (their units, the link and the host port, are not yet in CI) | `python3 mutants/run.py --table mutants/home_table.tsv --units slice,link,host,region,regs`, the script behind `make mutants` |
 
 The synthesis tool spends spare time on area, so the written netlist's slack moves with equivalent
