@@ -108,9 +108,11 @@ checking that the tools are installed.
 | `make gls` | the synthesized `Sets=16` netlist of `make pnr` in all four instances of the top-level testbench, from X, tests `hot_set` and `reset_one_instance`, with every control output checked known, outside CI |
 
 A run of `.ci/run` on a clean clone, before the home agent's runs were added, took 23 minutes on eight cores, while an equivalence check
-ran beside it. With the home agent's runs, its lint step passed and its test step took about 35
-minutes on eight cores shared with other work, after which the run was stopped, so the whole of
-`.ci/run` with the home agent has not been timed. The tools behind each
+ran beside it. With the home agent's runs, its lint step passed, and every run of its test step but
+`home.reset_device.1` (since moved out of CI) ended within about 35 minutes on eight cores shared
+with other work, with no failure beyond the known ones. The run was then stopped, so elab,
+mutants, formal and coverage did not run in it, and the whole of `.ci/run` with the home agent
+has not been timed. The tools behind each
 step and their versions are listed in `tools/README.rst`. Top-level and unit runs of the tag
 pipeline and the trackers start every flop of the unit from a random value drawn from the run's
 seed.
