@@ -421,6 +421,13 @@ The messages below are unexpected. Each is dropped and recorded as a protocol er
        holds as exclusive
      - Recorded, then served as if the device held nothing, so that the device does not hang.
 
+A device that sends more REQ, EDAT or SRSP messages than it holds credits for finds the buffer of
+that channel full. The message is dropped and recorded as a protocol error of its device with cause
+``ErrCreditOverflow``, and no credit is returned for it. A DirtyEvict and its EDAT beat are dropped
+together when either buffer is full, so no WbAck is sent for it. The messages already buffered are
+served as usual. When an overflowing SRSP meets an orphan EDAT beat in one cycle, only the orphan
+beat's cause is captured, and the device's protocol error bit is set either way.
+
 Messages to a device
 --------------------
 
@@ -838,7 +845,7 @@ Fields
      - [3:0]
      - ``PROTOCOL``
      - W1C
-     - Bit *d* is set when a message of device *d* was unexpected (causes 0 to 4 below).
+     - Bit *d* is set when a message of device *d* was unexpected (causes 0 to 4 and 8 below).
    * - ``ERR_STATUS``
      - [4]
      - ``MEM_READ``
@@ -863,7 +870,7 @@ Fields
      - [9:8]
      - ``DEVICE``
      - RO
-     - Device of the first error for causes 0 to 4 and 7, zero for causes 5 and 6.
+     - Device of the first error for causes 0 to 4, 7 and 8, zero for causes 5 and 6.
    * - ``ERR_FIRST``
      - [31]
      - ``VALID``
@@ -938,6 +945,10 @@ Errors and interrupts
      - ``ErrRegionRefused``
      - RegionAck with ``err``
      - the base of the region, with bits [20:0] zero
+   * - 8
+     - ``ErrCreditOverflow``
+     - REQ, EDAT or SRSP beyond the credits the device holds
+     - the line of a REQ, zero for an SRSP
 
 Recording an error sets its bit in ``ERR_STATUS`` and sets ``IRQ_STATUS.ERROR``. An error is
 first when ``ERR_STATUS`` is zero in the cycle in which the error is recorded, after any software

@@ -101,6 +101,9 @@ module chc_home_link
   logic evict_no_data;
   logic edat_orphan;
   logic req_drop;
+  logic req_overflow;
+  logic srsp_overflow;
+  logic edat_full;
   logic req_push;
   logic [ReqQueues-1:0] req_push_queue;
   logic [Slices-1:0] srsp_push_queue;
@@ -143,6 +146,7 @@ module chc_home_link
   // errors
   home_err_t req_err;
   home_err_t edat_err;
+  home_err_t srsp_err;
   home_err_t err_q, err_d;
   home_err_t err_spill_q, err_spill_d;
   logic err_lost;
@@ -197,8 +201,16 @@ module chc_home_link
   assign edat_orphan = edat_valid_q && !evict_paired;
   assign req_drop = req_reserved || evict_no_data;
 
-  assign req_push = req_valid_q && !req_drop && active_q;
-  assign edat_push = evict_paired && active_q;
+  // A message beyond the credits that the device was given finds its buffer full. The lists
+  // refuse it, and it is logged and dropped with no credit returned. A DirtyEvict and its beat
+  // are dropped together.
+  assign edat_full = edat_free_q == '0;
+  assign req_overflow = req_valid_q && !req_drop && active_q && (req_full || (evict_paired &&
+                                                                              edat_full));
+  assign srsp_overflow = srsp_valid_q && active_q && srsp_full;
+
+  assign req_push = req_valid_q && !req_drop && active_q && !(evict_paired && edat_full);
+  assign edat_push = evict_paired && active_q && !req_overflow;
   assign srsp_push = srsp_valid_q && active_q;
   assign req_slice = line_slice(req_q.addr);
 
@@ -228,7 +240,7 @@ module chc_home_link
   );
 
   always_ff @(posedge clk_i) begin
-    if (req_push) begin
+    if (req_push && !req_full) begin
       req_entry_q[req_push_idx] <= '{msg: req_q, edat: edat_push ? edat_alloc : '0};
     end
   end
@@ -314,7 +326,7 @@ module chc_home_link
   );
 
   always_ff @(posedge clk_i) begin
-    if (srsp_push) begin
+    if (srsp_push && !srsp_full) begin
       srsp_entry_q[srsp_push_idx] <= srsp_q;
     end
   end
@@ -410,15 +422,26 @@ module chc_home_link
   // the second waits in a spill register, and an error that finds it taken is dropped.
   always_comb begin
     req_err = '0;
-    req_err.valid = req_drop;
-    req_err.cause = req_reserved ? ErrReservedOp : ErrEvictNoData;
+    req_err.valid = req_drop || req_overflow;
+    req_err.cause = req_reserved ? ErrReservedOp : req_overflow ? ErrCreditOverflow :
+        ErrEvictNoData;
     req_err.dev = dev_t'(DeviceIndex);
     req_err.addr = req_reserved ? '0 : {req_q.addr, LineOffsetWidth'(0)};
+
+    // an overflowing snoop response takes the orphan beat's place, and when both meet the
+    // device's error is still flagged by the one kept
+    srsp_err = '0;
+    srsp_err.valid = srsp_overflow;
+    srsp_err.cause = ErrCreditOverflow;
+    srsp_err.dev = dev_t'(DeviceIndex);
 
     edat_err = '0;
     edat_err.valid = edat_orphan;
     edat_err.cause = ErrEdatOrphan;
     edat_err.dev = dev_t'(DeviceIndex);
+    if (!edat_orphan) begin
+      edat_err = srsp_err;
+    end
 
     err_d = req_err.valid ? req_err : edat_err;
     err_spill_d = (req_err.valid && edat_err.valid) ? edat_err : '0;
@@ -459,11 +482,13 @@ module chc_home_link
       NothingHeldWhileInactive,
       !active_q |=> (req_head_valid == '0) && (srsp_head_valid == '0) && (edat_free_q == '1))
 
-  // buffer bounds: the device spends a credit on every message
-  `CHC_ASSERT(ReqFitsBuffer, req_push |-> !req_full)
-  `CHC_ASSERT(EdatFitsBuffer, edat_push |-> edat_free_q != '0)
-  `CHC_ASSERT(SrspFitsBuffer, srsp_push |-> !srsp_full)
-  `CHC_ASSERT(EdatOnlyWithRequest, edat_push |-> req_push)
+  // buffer bounds: a message beyond the device's credits is dropped and logged
+  `CHC_ASSERT(EdatFitsBuffer, edat_push |-> !edat_full)
+  `CHC_ASSERT(EdatOnlyWithRequest, edat_push |-> req_push && !req_full)
+  `CHC_ASSERT(OverflowLogged, req_overflow || srsp_overflow |=> err_o.valid)
+  `CHC_ASSERT(OverflowReturnsNoCredit, req_overflow |-> !req_drop)
+  `CHC_COVER(ReqOverflow, req_overflow)
+  `CHC_COVER(SrspOverflow, srsp_overflow)
 
   // heads
   for (genvar s = 0; s < Slices; s++) begin : g_check_slice
@@ -504,7 +529,8 @@ module chc_home_link
   `CHC_ASSERT(ErrFromThisLink, err_o.valid |-> err_o.dev == dev_t'(DeviceIndex))
   `CHC_ASSERT(DroppedRequestLogged, req_drop |=> err_o.valid)
   `CHC_ASSERT(OnlyEvictErrorHasAddr,
-              err_o.valid && (err_o.cause != ErrEvictNoData) |-> (err_o.addr == '0))
+              err_o.valid && !(err_o.cause inside {ErrEvictNoData, ErrCreditOverflow}) |->
+                  (err_o.addr == '0))
 
   `CHC_COVER(AllRequestsOneSlice, req_head_valid == ReqQueues'(1) && req_full)
   `CHC_COVER(DirtyEvictWaitsWithData,

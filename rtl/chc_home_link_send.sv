@@ -39,6 +39,10 @@ module chc_home_link_send
 
   typedef logic [CountWidth-1:0] count_t;
 
+  // a waiting WbAck or region answer is passed over by at most this many GOs
+  localparam int unsigned AckPassMax = 3;
+  localparam int unsigned PassWidth = $clog2(AckPassMax + 1);
+
   // credit pulses from the device
   logic rsp_credit_q;
   logic fdat_credit_q;
@@ -50,6 +54,12 @@ module chc_home_link_send
   count_t snp_count_q, snp_count_d;
 
   logic [RspSources-1:0] rsp_eligible;
+  logic [RspSources-1:0] rsp_is_go;
+  logic [RspSources-1:0] go_eligible;
+  logic [RspSources-1:0] ack_eligible;
+  logic ack_turn;
+  logic [RspSources-1:0] rsp_request;
+  logic [PassWidth-1:0] ack_passed_q;
   logic [RspSources-1:0] rsp_grant;
   logic rsp_grant_any;
   logic [Slices-1:0] snp_eligible;
@@ -93,12 +103,33 @@ module chc_home_link_send
 
   assign snp_eligible = active_i ? (snp_valid_i & {Slices{snp_count_q != '0}}) : snp_valid_i;
 
+  // GOs ahead of WbAcks, so that a read's answer does not queue behind evictions, which have
+  // slack in the device
+  for (genvar i = 0; i < RspSources; i++) begin : g_rsp_class
+    assign rsp_is_go[i] = rsp_i[i].op inside {RspGo, RspGoErr};
+  end
+
+  assign go_eligible = rsp_eligible & rsp_is_go;
+  assign ack_eligible = rsp_eligible & ~rsp_is_go;
+  assign ack_turn = (go_eligible == '0) || (ack_passed_q == PassWidth'(AckPassMax));
+  assign rsp_request = (ack_turn && (ack_eligible != '0)) ? ack_eligible : go_eligible;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_passed_q <= '0;
+    end else if ((ack_eligible == '0) || ack_turn) begin
+      ack_passed_q <= '0;
+    end else begin
+      ack_passed_q <= ack_passed_q + 1'b1;
+    end
+  end
+
   chc_rr_arb #(
       .N(RspSources)
   ) u_rsp_arb (
       .clk_i,
       .rst_ni,
-      .req_i      (rsp_eligible),
+      .req_i      (rsp_request),
       .advance_i  (1'b1),
       .grant_o    (rsp_grant),
       .grant_idx_o(),
@@ -216,6 +247,11 @@ module chc_home_link_send
   `CHC_ASSERT(SnpGrantOnValid, (snp_grant_o & ~snp_valid_i) == '0)
   `CHC_ASSERT(RegionSendsNoData, rsp_valid_i[RspSourceRegion] |-> !rsp_with_data_i[RspSourceRegion])
   `CHC_ASSERT(InactiveGrantsAtOnce, !active_i && (rsp_valid_i != '0) |-> rsp_grant_any)
+  `CHC_ASSERT(GrantWhenEligible, (rsp_eligible != '0) |-> rsp_grant_any)
+  `CHC_ASSERT(GoFirst, rsp_grant_any && ((rsp_grant & ~rsp_is_go) != '0) |-> (go_eligible == '0) ||
+                       (ack_passed_q == PassWidth'(AckPassMax)))
+  `CHC_COVER(AckPassLimitReached, (ack_passed_q == PassWidth'(AckPassMax)) && (go_eligible != '0)
+                                  && (ack_eligible != '0))
 
   // senders hold their requests until granted
   for (genvar i = 0; i < RspSources; i++) begin : g_check_rsp

@@ -193,7 +193,8 @@ package chc_home_pkg;
     ErrReqHeld       = 4'd4,
     ErrMemRead       = 4'd5,
     ErrMemWrite      = 4'd6,
-    ErrRegionRefused = 4'd7
+    ErrRegionRefused = 4'd7,
+    ErrCreditOverflow = 4'd8
   } home_err_e;
 
   typedef struct packed {
