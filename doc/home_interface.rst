@@ -421,12 +421,14 @@ The messages below are unexpected. Each is dropped and recorded as a protocol er
        holds as exclusive
      - Recorded, then served as if the device held nothing, so that the device does not hang.
 
-A device that sends more REQ, EDAT or SRSP messages than it holds credits for finds the buffer of
-that channel full. The message is dropped and recorded as a protocol error of its device with cause
-``ErrCreditOverflow``, and no credit is returned for it. A DirtyEvict and its EDAT beat are dropped
-together when either buffer is full, so no WbAck is sent for it. The messages already buffered are
-served as usual. When an overflowing SRSP meets an orphan EDAT beat in one cycle, only the orphan
-beat's cause is captured, and the device's protocol error bit is set either way.
+The home counts the REQ, EDAT and SRSP credits that each device holds. A credit counts from the
+cycle after its pulse, and a message spends one in the cycle it arrives. A message that arrives
+while the device holds no credit of its channel is dropped and recorded as a protocol error of its
+device with cause ``ErrCreditOverflow``, and no credit is returned for it. A DirtyEvict and its
+EDAT beat are dropped together when either overflows, so no WbAck is sent for it. The messages
+already buffered are served as usual. When an overflowing SRSP or EDAT beat meets an orphan EDAT
+beat in one cycle, only the orphan beat's cause is captured, and the device's protocol error bit is
+set either way.
 
 Messages to a device
 --------------------

@@ -632,8 +632,10 @@ Sending
 -------
 
 The RSP arbiter grants one of the four slices and the region unit per cycle, round robin, with an
-RSP credit and, for a message with data, an FDAT credit. The SNP arbiter grants one slice per
-cycle while it holds an SNP credit. A granted message enters the output registers and leaves in
+RSP credit and, for a message with data, an FDAT credit. GO and GO_ERR offers go ahead of WbAck
+and RegionAck offers. A counter of the cycles in which a WbAck or RegionAck waited while a GO was
+granted turns the next grant to them after three, so an eviction's answer waits at most three
+grants behind reads. The SNP arbiter grants one slice per cycle while it holds an SNP credit. A granted message enters the output registers and leaves in
 the next cycle, and a GO leaves with its FDAT beat.
 
 Link state
@@ -659,6 +661,13 @@ spill register for the next cycle. When the next cycle also has two errors, one 
 dropped. The ``PROTOCOL`` bit of the device in ``ERR_STATUS`` is still set, because the other
 errors come from the same device. ``ErrEvictNoData`` carries the byte address of the line of the
 DirtyEvict, and ``ErrEdatOrphan`` carries zero.
+
+Three counters per link hold the REQ, EDAT and SRSP credits that the device has. Each counts up
+with a credit pulse as it leaves and down with each message received, and is zero while the link
+is inactive. A message received at zero is an overflow (``ErrCreditOverflow``). It takes no buffer
+and returns no credit, and a DirtyEvict and its beat are dropped together when either overflows.
+Because buffered messages plus held and owed credits never exceed the buffer size, a list is never
+pushed when full, and an assertion checks it.
 
 
 Host port
@@ -699,7 +708,9 @@ same cycle as an AR to the same slice counts as older. A write still waiting for
 back nothing, and reads accepted before that beat go ahead of it.
 
 Each slice has one head register. A read head is loaded from its queue, and a write head from the
-data buffer one cycle later, because the buffer read takes a cycle. The next head is loaded once
+data buffer one cycle later, because the buffer read takes a cycle. One read head and one write
+head are loaded per cycle, each by its own arbiter round robin over the slices whose head register
+is free, so a read waits at most three loads behind other slices. The next head is loaded once
 the slice pops the current one.
 
 Responses

@@ -102,8 +102,9 @@ module chc_home_link
   logic edat_orphan;
   logic req_drop;
   logic req_overflow;
+  logic edat_overflow;
+  logic pair_overflow;
   logic srsp_overflow;
-  logic edat_full;
   logic req_push;
   logic [ReqQueues-1:0] req_push_queue;
   logic [Slices-1:0] srsp_push_queue;
@@ -134,6 +135,11 @@ module chc_home_link
   logic [Slices-1:0] srsp_pop;
   logic [Slices-1:0] srsp_head_valid;
   srsp_idx_t [Slices-1:0] srsp_head;
+
+  // credits that the device holds
+  logic [$clog2(ReqCredits+1)-1:0] req_held_q;
+  logic [$clog2(EdatCredits+1)-1:0] edat_held_q;
+  logic [$clog2(SrspCredits+1)-1:0] srsp_held_q;
 
   // credit returns
   logic credits_enable_q;
@@ -198,20 +204,20 @@ module chc_home_link
   assign req_dirty = req_valid_q && (req_q.op == ReqDirtyEvict);
   assign evict_paired = req_dirty && edat_valid_q && (edat_tag_q == req_q.tag);
   assign evict_no_data = req_dirty && !evict_paired;
-  assign edat_orphan = edat_valid_q && !evict_paired;
-  assign req_drop = req_reserved || evict_no_data;
+  // A message that arrives while the device holds no credit of its channel is logged and dropped,
+  // and no credit goes back for it. A DirtyEvict and its beat are dropped together when either
+  // overflows. The buffers therefore never see a push when full.
+  assign req_overflow = req_valid_q && active_q && (req_held_q == '0);
+  assign edat_overflow = edat_valid_q && active_q && (edat_held_q == '0);
+  assign pair_overflow = evict_paired && (req_overflow || edat_overflow);
+  assign srsp_overflow = srsp_valid_q && active_q && (srsp_held_q == '0);
 
-  // A message beyond the credits that the device was given finds its buffer full. The lists
-  // refuse it, and it is logged and dropped with no credit returned. A DirtyEvict and its beat
-  // are dropped together.
-  assign edat_full = edat_free_q == '0;
-  assign req_overflow = req_valid_q && !req_drop && active_q && (req_full || (evict_paired &&
-                                                                              edat_full));
-  assign srsp_overflow = srsp_valid_q && active_q && srsp_full;
+  assign edat_orphan = edat_valid_q && !evict_paired && !edat_overflow;
+  assign req_drop = (req_reserved || evict_no_data) && !req_overflow;
 
-  assign req_push = req_valid_q && !req_drop && active_q && !(evict_paired && edat_full);
-  assign edat_push = evict_paired && active_q && !req_overflow;
-  assign srsp_push = srsp_valid_q && active_q;
+  assign req_push = req_valid_q && !req_drop && active_q && !req_overflow && !pair_overflow;
+  assign edat_push = evict_paired && active_q && !pair_overflow;
+  assign srsp_push = srsp_valid_q && active_q && !srsp_overflow;
   assign req_slice = line_slice(req_q.addr);
 
   // one-hot queue of the push
@@ -240,7 +246,7 @@ module chc_home_link
   );
 
   always_ff @(posedge clk_i) begin
-    if (req_push && !req_full) begin
+    if (req_push) begin
       req_entry_q[req_push_idx] <= '{msg: req_q, edat: edat_push ? edat_alloc : '0};
     end
   end
@@ -326,7 +332,7 @@ module chc_home_link
   );
 
   always_ff @(posedge clk_i) begin
-    if (srsp_push && !srsp_full) begin
+    if (srsp_push) begin
       srsp_entry_q[srsp_push_idx] <= srsp_q;
     end
   end
@@ -351,6 +357,27 @@ module chc_home_link
     end else begin
       credits_enable_q <= credits_enable_i;
       credits_live_q   <= credits_load || credits_live;
+    end
+  end
+
+  // a pulse counts from the cycle after it leaves, and the device's message that spends it
+  // reaches the receive register later still
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_held_q  <= '0;
+      edat_held_q <= '0;
+      srsp_held_q <= '0;
+    end else if (!active_q) begin
+      req_held_q  <= '0;
+      edat_held_q <= '0;
+      srsp_held_q <= '0;
+    end else begin
+      req_held_q <= req_held_q + $bits(req_held_q)'(req_credit_o) -
+          $bits(req_held_q)'(req_valid_q && !req_overflow);
+      edat_held_q <= edat_held_q + $bits(edat_held_q)'(edat_credit_o) -
+          $bits(edat_held_q)'(edat_valid_q && !edat_overflow);
+      srsp_held_q <= srsp_held_q + $bits(srsp_held_q)'(srsp_credit_o) -
+          $bits(srsp_held_q)'(srsp_valid_q && !srsp_overflow);
     end
   end
 
@@ -422,16 +449,16 @@ module chc_home_link
   // the second waits in a spill register, and an error that finds it taken is dropped.
   always_comb begin
     req_err = '0;
-    req_err.valid = req_drop || req_overflow;
-    req_err.cause = req_reserved ? ErrReservedOp : req_overflow ? ErrCreditOverflow :
-        ErrEvictNoData;
+    req_err.valid = req_drop || req_overflow || pair_overflow;
+    req_err.cause = (req_overflow || pair_overflow) ? ErrCreditOverflow :
+        req_reserved ? ErrReservedOp : ErrEvictNoData;
     req_err.dev = dev_t'(DeviceIndex);
-    req_err.addr = req_reserved ? '0 : {req_q.addr, LineOffsetWidth'(0)};
+    req_err.addr = (req_reserved && !req_overflow) ? '0 : {req_q.addr, LineOffsetWidth'(0)};
 
-    // an overflowing snoop response takes the orphan beat's place, and when both meet the
-    // device's error is still flagged by the one kept
+    // an overflowing snoop response or lone beat takes the orphan beat's place, and when two meet
+    // the device's error is still flagged by the one kept
     srsp_err = '0;
-    srsp_err.valid = srsp_overflow;
+    srsp_err.valid = srsp_overflow || (edat_overflow && !evict_paired);
     srsp_err.cause = ErrCreditOverflow;
     srsp_err.dev = dev_t'(DeviceIndex);
 
@@ -482,12 +509,18 @@ module chc_home_link
       NothingHeldWhileInactive,
       !active_q |=> (req_head_valid == '0) && (srsp_head_valid == '0) && (edat_free_q == '1))
 
-  // buffer bounds: a message beyond the device's credits is dropped and logged
-  `CHC_ASSERT(EdatFitsBuffer, edat_push |-> !edat_full)
-  `CHC_ASSERT(EdatOnlyWithRequest, edat_push |-> req_push && !req_full)
-  `CHC_ASSERT(OverflowLogged, req_overflow || srsp_overflow |=> err_o.valid)
-  `CHC_ASSERT(OverflowReturnsNoCredit, req_overflow |-> !req_drop)
+  // buffer bounds: a message beyond the device's credits is dropped before its buffer
+  `CHC_ASSERT(ReqFitsBuffer, req_push |-> !req_full)
+  `CHC_ASSERT(EdatFitsBuffer, edat_push |-> edat_free_q != '0)
+  `CHC_ASSERT(SrspFitsBuffer, srsp_push |-> !srsp_full)
+  `CHC_ASSERT(EdatOnlyWithRequest, edat_push |-> req_push)
+  `CHC_ASSERT(ReqHeldInRange, req_held_q <= $bits(req_held_q)'(ReqCredits))
+  `CHC_ASSERT(EdatHeldInRange, edat_held_q <= $bits(edat_held_q)'(EdatCredits))
+  `CHC_ASSERT(SrspHeldInRange, srsp_held_q <= $bits(srsp_held_q)'(SrspCredits))
+  `CHC_ASSERT(OverflowLogged, req_overflow || srsp_overflow || edat_overflow |=> err_o.valid)
+  `CHC_ASSERT(OverflowReturnsNoCredit, req_overflow |-> !req_drop && !req_push)
   `CHC_COVER(ReqOverflow, req_overflow)
+  `CHC_COVER(EdatOverflow, edat_overflow)
   `CHC_COVER(SrspOverflow, srsp_overflow)
 
   // heads

@@ -111,7 +111,7 @@ module chc_home_link_lists #(
   // handshakes and bounds
   `CHC_ASSERT_KNOWN(ControlKnown, {push_i, pop_i, flush_i})
   `CHC_ASSERT(OnePush, $onehot0(push_i))
-  `CHC_COVER(PushRefusedWhenFull, push_i != '0 && !flush_i && full_o)
+  `CHC_ASSERT(NoPushWhenFull, push_i != '0 && !flush_i |-> !full_o)
   `CHC_ASSERT(NoPopWhenEmpty, pop_i != '0 && !flush_i |-> (pop_i & ~valid_q) == '0)
 
   // every entry is free or in exactly one queue
