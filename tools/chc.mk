@@ -22,9 +22,10 @@ SYNTH_RUN = gatesyn --run-record $(1)/run.json tools/synth.tcl \
   -include rtl $(addprefix -param ,$(SYNTH_PARAMS)) \
   $(addprefix -lib ,$(SYNTH_LIBS)) $(addprefix -lef ,$(SYNTH_LEFS)) -rc $(SYNTH_RC) \
   $(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)') \
-  $(RTL_FILES)
+  $(SYNTH_FILES)
 
-# reads the reports of SYNTH_RUN, writes summary.txt and checks the macro counts
+# reads the reports of SYNTH_RUN, writes summary.txt and checks the macro counts. With --clock
+# and --met it also checks the clock periods and fails on a negative slack
 SYNTH_CHECK = python3 tools/synth_summary.py --reports $(1)/reports --summary $(1)/summary.txt \
   --expect $(SYNTH_MACROS)
 

@@ -128,8 +128,41 @@ def parse_expected(words):
     return expected
 
 
+def parse_clocks(words):
+    clocks = {}
+    for word in words:
+        name, _, period = word.partition("=")
+        if not name or not re.fullmatch(NUMBER, period):
+            raise ReportError(f"expected clock '{word}' is not NAME=PERIOD")
+        clocks[name] = float(period)
+    return clocks
+
+
 def slack_text(slack):
     return "none" if slack is None else f"{slack:.1f}"
+
+
+def clock_problems(design, clocks):
+    problems = []
+    found = dict(design["clocks"])
+    for name, period in sorted(clocks.items()):
+        if name not in found:
+            problems.append(f"clock {name}: missing")
+        elif abs(found[name] - period) > 0.05:
+            problems.append(f"clock {name}: period {found[name]:.1f}, {period:.1f} expected")
+    return problems
+
+
+def slack_problems(worst, failing_count):
+    problems = []
+    for label, slack in zip(("by the estimate", "in the netlist"), worst):
+        if slack is None:
+            problems.append(f"no timed path {label}")
+        elif slack < 0:
+            problems.append(f"negative slack {label}: {slack:.1f} ps")
+    if failing_count:
+        problems.append(f"{failing_count} failing endpoints in failing.rpt")
+    return problems
 
 
 def summarize(reports, expected):
@@ -179,7 +212,7 @@ def summarize(reports, expected):
         if found != expected.get(name, 0):
             problems.append(f"{name}: {found} macros, {expected.get(name, 0)} expected")
     timing = {"estimate": estimate, "netlist": group_slack}
-    return lines, (estimate_worst, worst), timing, failing, problems
+    return lines, design, (estimate_worst, worst), timing, (failing_count, failing), problems
 
 
 def main():
@@ -187,15 +220,23 @@ def main():
     parser.add_argument("--reports", type=Path, required=True)
     parser.add_argument("--summary", type=Path, required=True)
     parser.add_argument("--expect", nargs="+", required=True, metavar="MACRO=COUNT")
+    parser.add_argument("--clock", nargs="+", default=[], metavar="CLOCK=PERIOD")
+    parser.add_argument("--met", action="store_true",
+                        help="fail on a negative slack or a failing endpoint")
     args = parser.parse_args()
 
     args.summary.unlink(missing_ok=True)
     try:
         expected = parse_expected(args.expect)
-        lines, worst, timing, failing, problems = summarize(args.reports, expected)
+        clocks = parse_clocks(args.clock)
+        lines, design, worst, timing, failing, problems = summarize(args.reports, expected)
     except ReportError as error:
         print(f"synth: report error: {error}", file=sys.stderr)
         return 1
+    failing_count, failing = failing
+    problems += clock_problems(design, clocks)
+    if args.met:
+        problems += slack_problems(worst, failing_count)
 
     args.summary.write_text("\n".join(lines) + "\n")
 
