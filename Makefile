@@ -65,7 +65,7 @@ test:
 	@mkdir -p $(BUILD)/test
 	python3 dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' \
 	  --random-init-suites $(RANDOM_INIT_SUITES) $(addprefix --list ,$(TEST_LISTS)) \
-	  --known dv/known_failures.txt --timeout $(TEST_TIMEOUT) \
+	  --known dv/known_failures.txt --timeout $(TEST_TIMEOUT) --times dv/run_times.txt \
 	  --jobs $(JOBS) --out $(BUILD)/test $(if $(ONLY),--only '$(ONLY)',--require-events)
 
 # runs too long for CI: the device reset at 2,048 filter sets, whose directory walks alone take
@@ -86,10 +86,11 @@ formal: | $(BUILD)
 clean:
 	rm -rf $(BUILD)
 
-# full-size instance for synthesis and timing
+# full-size instances for synthesis and timing: the device and the home agent, one after the other
 ASAP7 ?= $(FLOW_HOME)/platforms/asap7
 SYNTH_TOP := chc_dcc
 SYNTH_PARAMS := Sets=256
+SYNTH_FILES = $(RTL_FILES)
 SYNTH_SDC := syn/chc_dcc.sdc
 SYNTH_RESET := rst_ni
 SYNTH_LIBS := $(addprefix $(ASAP7)/lib/NLDM/asap7sc7p5t_, AO_RVT_SS_nldm_211120.lib.gz \
@@ -103,12 +104,36 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # tag, data, fill buffer, table data and read return buffer arrays
 SYNTH_MACROS := fakeregfile_128x64=1104 fakeregfile_64x64=16
 
-.PHONY: synth
-synth: | $(BUILD)
+# home agent: four filters of 16 x 9 macros, eight transaction data halves of 9, the host read
+# return buffer of 12 and the host write data buffer of 13
+HOME_SYNTH_PARAMS := SfSets=2048
+HOME_SYNTH_SDC := syn/chc_home.sdc
+HOME_SYNTH_MACROS := fakeregfile_128x64=576 fakeregfile_64x64=72 fakeregfile_32x46=25
+HOME_SYNTH_CLOCK := clk=3000
+
+# each run fails on a missing report or a macro count other than the expected one, and the home
+# agent's run also on a clock other than 3,000 ps or a negative slack by the estimate or in the
+# written netlist
+.PHONY: synth synth-dcc synth-home
+.NOTPARALLEL: synth
+synth: synth-dcc synth-home
+
+synth-dcc: | $(BUILD)
 	@mkdir -p $(BUILD)/synth
 	@$(call SYNTH_RUN,$(BUILD)/synth) > $(BUILD)/synth/synth.log 2>&1 || \
-	  { tail -40 $(BUILD)/synth/synth.log; echo "synth: synthesis failed"; exit 1; }
+	  { tail -40 $(BUILD)/synth/synth.log; echo "synth: synthesis of $(SYNTH_TOP) failed"; exit 1; }
 	@$(call SYNTH_CHECK,$(BUILD)/synth)
+
+synth-home: SYNTH_TOP := chc_home
+synth-home: SYNTH_PARAMS := $(HOME_SYNTH_PARAMS)
+synth-home: SYNTH_FILES = $(HOME_FILES)
+synth-home: SYNTH_SDC := $(HOME_SYNTH_SDC)
+synth-home: SYNTH_MACROS := $(HOME_SYNTH_MACROS)
+synth-home: | $(BUILD)
+	@mkdir -p $(BUILD)/synth-home
+	@$(call SYNTH_RUN,$(BUILD)/synth-home) > $(BUILD)/synth-home/synth.log 2>&1 || \
+	  { tail -40 $(BUILD)/synth-home/synth.log; echo "synth: synthesis of $(SYNTH_TOP) failed"; exit 1; }
+	@$(call SYNTH_CHECK,$(BUILD)/synth-home) --clock $(HOME_SYNTH_CLOCK) --met
 
 .PHONY: mutants
 mutants:
