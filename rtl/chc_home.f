@@ -5,6 +5,7 @@ chc_home_slice_pkg.sv
 chc_ram_1r1w.sv
 chc_fifo.sv
 chc_rr_arb.sv
+chc_home_pick.sv
 chc_plru.sv
 chc_home_link_lists.sv
 chc_home_link_return.sv
@@ -23,6 +24,8 @@ chc_home_slice_spare.sv
 chc_home_slice_txn.sv
 chc_home_slice_data.sv
 chc_home_slice_out.sv
+chc_home_slice_lane.sv
+chc_home_slice_snp_lane.sv
 chc_home_slice_mem.sv
 chc_home_slice_srsp.sv
 chc_home_slice_send.sv

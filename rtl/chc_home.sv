@@ -89,23 +89,25 @@ module chc_home
   srsp_msg_t [Devices-1:0][Slices-1:0] srsp;
   logic      [Devices-1:0][Slices-1:0] srsp_ready;
 
-  // slice to links
-  logic      [ Slices-1:0]             slice_rsp_valid;
-  home_rsp_t [ Slices-1:0]             slice_rsp;
-  data_t     [ Slices-1:0]             slice_rsp_data;
-  logic      [ Slices-1:0]             slice_rsp_grant;
-  logic      [ Slices-1:0]             slice_snp_valid;
-  home_snp_t [ Slices-1:0]             slice_snp;
-  logic      [ Slices-1:0][Devices-1:0] slice_snp_grant;
+  // slice lanes, indexed [slice][device]
+  logic     [Slices-1:0][Devices-1:0] slice_rsp_valid;
+  rsp_msg_t [Slices-1:0][Devices-1:0] slice_rsp;
+  logic     [Slices-1:0][Devices-1:0] slice_rsp_with_data;
+  data_t    [Slices-1:0][Devices-1:0] slice_rsp_data;
+  logic     [Slices-1:0][Devices-1:0] slice_rsp_grant;
+  logic     [Slices-1:0][Devices-1:0] slice_snp_valid;
+  snp_msg_t [Slices-1:0][Devices-1:0] slice_snp;
+  logic     [Slices-1:0][Devices-1:0] slice_snp_grant;
 
-  // per link view of the senders
-  logic      [Devices-1:0][RspSources-1:0] send_rsp_valid;
-  rsp_msg_t  [Devices-1:0][RspSources-1:0] send_rsp;
-  logic      [Devices-1:0][RspSources-1:0] send_rsp_with_data;
-  logic      [Devices-1:0][RspSources-1:0] send_rsp_grant;
-  logic      [Devices-1:0][    Slices-1:0] send_snp_valid;
-  logic      [Devices-1:0][    Slices-1:0] send_snp_grant;
-  snp_msg_t  [ Slices-1:0]                 slice_snp_msg;
+  // per link view of the lanes, indexed [device][source]
+  logic     [Devices-1:0][RspSources-1:0] send_rsp_valid;
+  rsp_msg_t [Devices-1:0][RspSources-1:0] send_rsp;
+  logic     [Devices-1:0][RspSources-1:0] send_rsp_with_data;
+  data_t    [Devices-1:0][    Slices-1:0] send_fdat;
+  logic     [Devices-1:0][RspSources-1:0] send_rsp_grant;
+  logic     [Devices-1:0][    Slices-1:0] send_snp_valid;
+  snp_msg_t [Devices-1:0][    Slices-1:0] send_snp;
+  logic     [Devices-1:0][    Slices-1:0] send_snp_grant;
 
   // region messages and RegionAck
   logic     [Devices-1:0] region_msg_valid;
@@ -149,24 +151,22 @@ module chc_home
 
   assign init_done = &slice_init_done;
 
-  // sender views per link
+  // link d takes lane d of every slice
   for (genvar d = 0; d < Devices; d++) begin : g_send_view
     for (genvar s = 0; s < Slices; s++) begin : g_slice
-      assign send_rsp_valid[d][s] = slice_rsp_valid[s] && (slice_rsp[s].dev == dev_t'(d));
-      assign send_rsp[d][s] = slice_rsp[s].msg;
-      assign send_rsp_with_data[d][s] = slice_rsp[s].with_data;
-      assign send_snp_valid[d][s] = slice_snp_valid[s] && slice_snp[s].mask[d];
+      assign send_rsp_valid[d][s] = slice_rsp_valid[s][d];
+      assign send_rsp[d][s] = slice_rsp[s][d];
+      assign send_rsp_with_data[d][s] = slice_rsp_with_data[s][d];
+      assign send_fdat[d][s] = slice_rsp_data[s][d];
+      assign slice_rsp_grant[s][d] = send_rsp_grant[d][s];
+      assign send_snp_valid[d][s] = slice_snp_valid[s][d];
+      assign send_snp[d][s] = slice_snp[s][d];
       assign slice_snp_grant[s][d] = send_snp_grant[d][s];
     end
     assign send_rsp_valid[d][RspSourceRegion] = region_rsp_valid[d];
     assign send_rsp[d][RspSourceRegion] = region_rsp[d];
     assign send_rsp_with_data[d][RspSourceRegion] = 1'b0;
     assign region_rsp_grant[d] = send_rsp_grant[d][RspSourceRegion];
-  end
-
-  for (genvar s = 0; s < Slices; s++) begin : g_slice_grant
-    assign slice_rsp_grant[s] = send_rsp_grant[slice_rsp[s].dev][s];
-    assign slice_snp_msg[s] = slice_snp[s].msg;
   end
 
   // errors: links, slices, region unit
@@ -238,10 +238,10 @@ module chc_home
         .send_rsp_valid_i   (send_rsp_valid[d]),
         .send_rsp_i         (send_rsp[d]),
         .send_rsp_with_data_i(send_rsp_with_data[d]),
-        .send_fdat_i        (slice_rsp_data),
+        .send_fdat_i        (send_fdat[d]),
         .send_rsp_grant_o   (send_rsp_grant[d]),
         .send_snp_valid_i   (send_snp_valid[d]),
-        .send_snp_i         (slice_snp_msg),
+        .send_snp_i         (send_snp[d]),
         .send_snp_grant_o   (send_snp_grant[d]),
         .err_o              (link_err[d])
     );
@@ -280,6 +280,7 @@ module chc_home
         .srsp_ready_o     (slice_srsp_ready),
         .rsp_valid_o      (slice_rsp_valid[s]),
         .rsp_o            (slice_rsp[s]),
+        .rsp_with_data_o  (slice_rsp_with_data[s]),
         .rsp_data_o       (slice_rsp_data[s]),
         .rsp_grant_i      (slice_rsp_grant[s]),
         .snp_valid_o      (slice_snp_valid[s]),
@@ -420,8 +421,11 @@ module chc_home
   end
 
   for (genvar s = 0; s < Slices; s++) begin : g_check_slice
-    `CHC_ASSERT_KNOWN(SliceRspDevKnown, slice_rsp_valid[s] ? slice_rsp[s].dev : '0)
     `CHC_ASSERT(HostOpToItsSlice, host_op_valid[s] |-> (line_slice(host_op[s].line) == slice_t'(s)))
+    for (genvar d = 0; d < Devices; d++) begin : g_lane
+      `CHC_ASSERT(SnoopTagOfItsSlice,
+                  slice_snp_valid[s][d] |-> (snp_tag_slice(slice_snp[s][d].tag) == slice_t'(s)))
+    end
   end
 
 endmodule

@@ -171,12 +171,15 @@ package chc_home_pkg;
   // events and errors
 
   // one pulse per event and cycle; the registers count the first four, the rest are
-  // observation points of the testbench
+  // observation points of the testbench. go_err counts the GO_ERR answers granted in the cycle,
+  // at most one per device lane.
+  localparam int unsigned GoErrWidth = $clog2(Devices + 1);
+
   typedef struct packed {
     logic back_inval;
     logic recall;
     logic stale;
-    logic go_err;
+    logic [GoErrWidth-1:0] go_err;
     logic back_inval_evict;
     logic chained;
     logic host_probe;

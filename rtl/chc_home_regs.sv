@@ -41,7 +41,7 @@ module chc_home_regs
 
   localparam int unsigned CounterWidth = 32;
   localparam int unsigned Counters = 4;
-  localparam int unsigned EventCountWidth = $clog2(Slices + 1);
+  localparam int unsigned EventCountWidth = $clog2(Slices * Devices + 1);
   localparam int unsigned OwnerFieldWidth = 4;
   localparam int unsigned SfSetsLog2 = $clog2(SfSets);
 
@@ -80,6 +80,8 @@ module chc_home_regs
 
   // counters
   logic [Counters-1:0][Slices-1:0] events_q;
+  logic [Slices-1:0][GoErrWidth-1:0] go_err_q;
+  logic [EventCountWidth-1:0] go_err_sum;
   logic [Counters-1:0][EventCountWidth-1:0] event_count;
   counter_t [Counters-1:0] counter_q;
 
@@ -192,21 +194,32 @@ module chc_home_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       events_q <= '0;
+      go_err_q <= '0;
     end else begin
       for (int unsigned s = 0; s < Slices; s++) begin
         events_q[CountBackInval][s] <= slice_evt_i[s].back_inval;
         events_q[CountRecall][s] <= slice_evt_i[s].recall;
         events_q[CountStale][s] <= slice_evt_i[s].stale;
-        events_q[CountGoErr][s] <= slice_evt_i[s].go_err;
+        go_err_q[s] <= slice_evt_i[s].go_err;
       end
     end
   end
 
-  // up to one event per slice and cycle, saturating
+  // each slice reports one event per cycle, or one GO_ERR per device lane, saturating
+  always_comb begin
+    go_err_sum = '0;
+    for (int unsigned s = 0; s < Slices; s++) begin
+      go_err_sum += EventCountWidth'(go_err_q[s]);
+    end
+  end
+
   for (genvar counter = 0; counter < Counters; counter++) begin : g_counter
     logic [CounterWidth:0] sum;
 
-    assign event_count[counter] = EventCountWidth'($countones(events_q[counter]));
+    logic [EventCountWidth-1:0] ones;
+
+    assign ones = EventCountWidth'($countones(events_q[counter]));
+    assign event_count[counter] = (counter == CountGoErr) ? go_err_sum : ones;
     assign sum = {1'b0, counter_q[counter]} + (CounterWidth + 1)'(event_count[counter]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -22,14 +22,17 @@ module chc_home_slice
     input  srsp_msg_t [Devices-1:0] srsp_i,
     output logic      [Devices-1:0] srsp_ready_o,
 
-    // responses and snoops to the links
-    output logic                    rsp_valid_o,
-    output home_rsp_t               rsp_o,
-    output data_t                   rsp_data_o,
-    input  logic                    rsp_grant_i,
-    output logic                    snp_valid_o,
-    output home_snp_t               snp_o,
-    input  logic      [Devices-1:0] snp_grant_i,
+    // answers to the devices, one lane per device
+    output logic     [Devices-1:0] rsp_valid_o,
+    output rsp_msg_t [Devices-1:0] rsp_o,
+    output logic     [Devices-1:0] rsp_with_data_o,
+    output data_t    [Devices-1:0] rsp_data_o,
+    input  logic     [Devices-1:0] rsp_grant_i,
+
+    // snoops, one lane per device
+    output logic     [Devices-1:0] snp_valid_o,
+    output snp_msg_t [Devices-1:0] snp_o,
+    input  logic     [Devices-1:0] snp_grant_i,
 
     // host port
     input  logic      host_valid_i,
@@ -112,8 +115,8 @@ module chc_home_slice
   logic second_valid;
   txn_idx_t second_idx;
   logic reserve_free;
-  txn_vec_t snp_ready;
-  snp_head_t [Txns-1:0] snp_head;
+  txn_vec_t [Devices-1:0] snp_ready;
+  snp_op_e [Txns-1:0] snp_op;
   dev_mask_t [Txns-1:0] snp_wait;
   txn_vec_t owner_valid;
   dev_t [Txns-1:0] owner;
@@ -122,8 +125,10 @@ module chc_home_slice
   txn_vec_t rd_ready;
   txn_vec_t wr_ready;
   txn_vec_t rsp_ready;
+  txn_vec_t rsp_go;
   home_rsp_t [Txns-1:0] rsp_head;
   txn_vec_t rsp_with_data;
+  txn_vec_t rsp_on_read;
   txn_vec_t host_ready;
   host_head_t [Txns-1:0] host_head;
   txn_vec_t host_with_data;
@@ -148,22 +153,13 @@ module chc_home_slice
   logic mem_wr_grant;
   logic starve;
 
-  // senders
-  logic snp_pick;
-  txn_idx_t snp_pick_idx;
-  logic snp_sent;
-  txn_idx_t snp_sent_idx;
-  dev_mask_t snp_sent_mask;
-  logic snp_free;
-  txn_idx_t snp_free_idx;
-  logic rsp_pick;
-  txn_idx_t rsp_pick_idx;
-  logic rsp_sent;
-  txn_idx_t rsp_sent_idx;
-  logic host_pick;
-  txn_idx_t host_pick_idx;
-  logic host_sent;
-  txn_idx_t host_sent_idx;
+  // lanes
+  txn_vec_t [Devices-1:0] snp_pick;
+  txn_vec_t [Devices-1:0] snp_sent;
+  txn_vec_t snp_held;
+  txn_vec_t rsp_pick;
+  txn_vec_t rsp_held;
+  logic [GoErrWidth-1:0] go_err_sent;
 
   // memory and snoop responses
   logic rd_pick;
@@ -304,6 +300,7 @@ module chc_home_slice
       .op_valid_i       (s2_valid_q),
       .op_i             (s2_q),
       .intake_valid_i   (s2_intake_valid),
+      .masked_i         (dev_masked_i),
       .lookup_i         (s2_lookup),
       .pred_valid_i     (s2_pred_q.valid),
       .pred_back_inval_i(s2_pred_q.back_inval),
@@ -355,14 +352,10 @@ module chc_home_slice
       .rd_done_err_i   (rd_done_err),
       .srsp_done_i     (srsp_done),
       .snp_ready_o     (snp_ready),
-      .snp_head_o      (snp_head),
+      .snp_op_o        (snp_op),
       .snp_pick_i      (snp_pick),
-      .snp_pick_idx_i  (snp_pick_idx),
       .snp_sent_i      (snp_sent),
-      .snp_sent_idx_i  (snp_sent_idx),
-      .snp_sent_mask_i (snp_sent_mask),
-      .snp_free_i      (snp_free),
-      .snp_free_idx_i  (snp_free_idx),
+      .snp_held_i      (snp_held),
       .snp_wait_o      (snp_wait),
       .owner_valid_o   (owner_valid),
       .owner_o         (owner),
@@ -381,19 +374,15 @@ module chc_home_slice
       .b_done_i        (b_done),
       .b_done_idx_i    (b_done_idx),
       .rsp_ready_o     (rsp_ready),
+      .rsp_go_o        (rsp_go),
       .rsp_head_o      (rsp_head),
       .rsp_data_o      (rsp_with_data),
-      .rsp_pick_i      (rsp_pick),
-      .rsp_pick_idx_i  (rsp_pick_idx),
-      .rsp_sent_i      (rsp_sent),
-      .rsp_sent_idx_i  (rsp_sent_idx),
+      .rsp_on_read_o   (rsp_on_read),
       .host_ready_o    (host_ready),
       .host_head_o     (host_head),
       .host_data_o     (host_with_data),
-      .host_pick_i     (host_pick),
-      .host_pick_idx_i (host_pick_idx),
-      .host_sent_i     (host_sent),
-      .host_sent_idx_i (host_sent_idx),
+      .rsp_pick_i      (rsp_pick),
+      .rsp_held_i      (rsp_held),
       .claim_valid_i,
       .claim_region_i,
       .claim_live_o
@@ -440,7 +429,7 @@ module chc_home_slice
       .rd_data_o   (buf_rd_data)
   );
 
-  // snoops and answers
+  // snoop and answer lanes
   chc_home_slice_send #(
       .SliceIndex(SliceIndex)
   ) u_send (
@@ -449,41 +438,39 @@ module chc_home_slice
       .masked_i        (dev_masked_i),
       .line_i          (txn_line),
       .snp_ready_i     (snp_ready),
-      .snp_head_i      (snp_head),
+      .snp_op_i        (snp_op),
       .snp_pick_o      (snp_pick),
-      .snp_pick_idx_o  (snp_pick_idx),
       .snp_sent_o      (snp_sent),
-      .snp_sent_idx_o  (snp_sent_idx),
-      .snp_sent_mask_o (snp_sent_mask),
-      .snp_free_o      (snp_free),
-      .snp_free_idx_o  (snp_free_idx),
+      .snp_held_o      (snp_held),
       .snp_valid_o,
       .snp_o,
       .snp_grant_i,
       .rsp_ready_i     (rsp_ready),
+      .rsp_go_i        (rsp_go),
       .rsp_head_i      (rsp_head),
       .rsp_with_data_i (rsp_with_data),
-      .rsp_pick_o      (rsp_pick),
-      .rsp_pick_idx_o  (rsp_pick_idx),
-      .rsp_sent_o      (rsp_sent),
-      .rsp_sent_idx_o  (rsp_sent_idx),
+      .rsp_on_read_i   (rsp_on_read),
       .rsp_valid_o,
       .rsp_o,
+      .rsp_with_data_o,
       .rsp_data_o,
       .rsp_grant_i,
+      .go_err_sent_o   (go_err_sent),
+      .rd_done_i       (rd_done),
+      .rd_done_idx_i   (rd_done_idx),
+      .rd_done_err_i   (rd_done_err),
+      .rd_word_i       (mem_wr_word),
       .host_ready_i    (host_ready),
       .host_head_i     (host_head),
       .host_with_data_i(host_with_data),
-      .host_pick_o     (host_pick),
-      .host_pick_idx_o (host_pick_idx),
-      .host_sent_o     (host_sent),
-      .host_sent_idx_o (host_sent_idx),
       .host_rsp_valid_o,
       .host_rsp_o,
       .host_rsp_ready_i,
-      .buf_rd_req_o    (buf_rd_req[ReaderHost:ReaderRsp]),
-      .buf_rd_idx_o    (buf_rd_idx[ReaderHost:ReaderRsp]),
-      .buf_rd_grant_i  (buf_rd_grant[ReaderHost:ReaderRsp]),
+      .rsp_pick_o      (rsp_pick),
+      .rsp_held_o      (rsp_held),
+      .buf_rd_req_o    (buf_rd_req[AnswerReaders-1:0]),
+      .buf_rd_idx_o    (buf_rd_idx[AnswerReaders-1:0]),
+      .buf_rd_grant_i  (buf_rd_grant[AnswerReaders-1:0]),
       .buf_rd_data_i   (buf_rd_data)
   );
 
@@ -615,7 +602,7 @@ module chc_home_slice
   // events
   always_comb begin
     evt_d = s2_valid_q ? decision.evt : '0;
-    evt_d.go_err = rsp_valid_o && rsp_grant_i && (rsp_o.msg.op == RspGoErr);
+    evt_d.go_err = go_err_sent;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -33,8 +33,13 @@ module chc_home_slice_data
   localparam int unsigned ReaderIdxWidth = $clog2(Readers);
 
   typedef logic [BankAddrWidth-1:0] bank_addr_t;
+  typedef logic [Readers-1:0] reader_vec_t;
+  typedef logic [PrecedenceWidth-1:0] behind_t;
+
+  localparam reader_vec_t WriteReader = reader_vec_t'(1) << ReaderWrite;
 
   logic [BufBanks-1:0] prefer_srsp_q;
+  behind_t [BufBanks-1:0] write_behind_q;
   logic starve_q;
   logic starve_d;
   logic [BufBanks-1:0][Readers-1:0] bank_rd_grant;
@@ -48,8 +53,16 @@ module chc_home_slice_data
     logic wr_en;
     bank_addr_t wr_addr;
     buf_word_t wr_word;
-    logic [Readers-1:0] rd_here;
-    logic [ReaderIdxWidth-1:0] rd_pick;
+    reader_vec_t rd_here;
+    reader_vec_t first_here;
+    reader_vec_t first_grant;
+    // verilator lint_off UNUSEDSIGNAL
+    // the read address is selected by the one-hot grant
+    logic [ReaderIdxWidth-1:0] first_idx;
+    // verilator lint_on UNUSEDSIGNAL
+    logic first_valid;
+    logic write_here;
+    logic write_turn;
     logic rd_en;
     bank_addr_t rd_addr;
     logic [$bits(buf_word_t)-1:0] rd_bits;
@@ -88,19 +101,44 @@ module chc_home_slice_data
       assign rd_here[r] = rd_req_i[r] && (rd_idx_i[r][0] == 1'(b));
     end
 
+    // answer data goes ahead of memory write data, which wins once after it has lost
+    // PrecedenceMax times
+    assign first_here = rd_here & ~WriteReader;
+    assign write_here = rd_here[ReaderWrite];
+    assign write_turn = write_here &&
+        ((first_here == '0) || (write_behind_q[b] == behind_t'(PrecedenceMax)));
+
     chc_rr_arb #(
         .N(Readers)
     ) u_rd_arb (
         .clk_i,
         .rst_ni,
-        .req_i      (rd_here),
-        .advance_i  (1'b1),
-        .grant_o    (bank_rd_grant[b]),
-        .grant_idx_o(rd_pick),
-        .valid_o    (rd_en)
+        .req_i      (first_here),
+        .advance_i  (!write_turn),
+        .grant_o    (first_grant),
+        .grant_idx_o(first_idx),
+        .valid_o    (first_valid)
     );
 
-    assign rd_addr = rd_idx_i[rd_pick][TxnWidth-1:1];
+    assign bank_rd_grant[b] = write_turn ? WriteReader : first_grant;
+    assign rd_en = write_turn || first_valid;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        write_behind_q[b] <= '0;
+      end else if (write_turn || !write_here) begin
+        write_behind_q[b] <= '0;
+      end else if (first_valid) begin
+        write_behind_q[b] <= write_behind_q[b] + 1'b1;
+      end
+    end
+
+    always_comb begin
+      rd_addr = '0;
+      for (int unsigned r = 0; r < Readers; r++) begin
+        rd_addr |= bank_rd_grant[b][r] ? rd_idx_i[r][TxnWidth-1:1] : '0;
+      end
+    end
 
     chc_ram_1r1w #(
         .Depth(BufDepth),
@@ -121,6 +159,9 @@ module chc_home_slice_data
     // no reader waits on a word that is written in the same cycle
     `CHC_ASSERT(NoReadOfWrittenWord, rd_en && wr_en |-> (rd_addr != wr_addr))
     `CHC_ASSERT(OneWrite, $onehot0({s3_here, srsp_bank_grant[b], mem_bank_grant[b]}))
+    `CHC_ASSERT(OneRead, $onehot0(bank_rd_grant[b]))
+    `CHC_ASSERT(WriteBehindBounded, write_behind_q[b] <= behind_t'(PrecedenceMax))
+    `CHC_COVER(WriteWinsAtBound, write_turn && (first_here != '0))
   end
 
   assign srsp_grant_o = |srsp_bank_grant;

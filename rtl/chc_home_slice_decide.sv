@@ -13,6 +13,7 @@ module chc_home_slice_decide
     input  op_t        op_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic       intake_valid_i,
+    input  dev_mask_t  masked_i,
     input  sf_lookup_t lookup_i,
     input  logic       pred_valid_i,
     input  logic       pred_back_inval_i,
@@ -34,6 +35,8 @@ module chc_home_slice_decide
   logic is_init;
   logic line_op;
   logic kill;
+  logic req_masked;
+  logic wake_discard;
   logic home_line;
   logic refused;
   logic chained;
@@ -84,8 +87,12 @@ module chc_home_slice_decide
   assign is_init = op_valid_i && (op_i.src == OpInit);
   assign line_op = is_intake || is_wake;
 
-  // an intake whose device went down dropped its message while it was in the pipeline
-  assign kill = is_intake && !intake_valid_i;
+  // the requester's link is down: an intake message was dropped by its link, and a woken waiter
+  // ends at once. The discard flag of a waiter was taken when it was loaded for re-entry, so a
+  // mask that rose since then is seen only here.
+  assign req_masked = !(op_i.kind inside {TxnHostRead, TxnHostWrite}) && masked_i[op_i.dev];
+  assign kill = is_intake && (!intake_valid_i || req_masked);
+  assign wake_discard = is_wake && (op_i.discard || req_masked);
 
   // filter state as the requester sees it
   assign req_bit = (op_i.kind inside {TxnHostRead, TxnHostWrite}) ? '0 : dev_mask_t'(1) << op_i.dev;
@@ -265,7 +272,7 @@ module chc_home_slice_decide
   end
 
   assign place_ok = (refused || chained || ways_ok) && table_ok;
-  assign placed   = line_op && !kill && (place_ok || (is_wake && op_i.discard));
+  assign placed   = line_op && !kill && (place_ok || wake_discard);
 
   always_comb begin
     decision_o = '0;
@@ -329,7 +336,7 @@ module chc_home_slice_decide
       decision_o.alloc = is_intake;
       decision_o.use_first = is_intake;
       decision_o.update = is_wake;
-      if (is_wake && op_i.discard) begin
+      if (wake_discard) begin
         // a discarded waiter ends at once and leaves the line to its successor
         decision_o.init = '0;
         decision_o.init.kind = op_i.kind;
@@ -402,6 +409,8 @@ module chc_home_slice_decide
     end
   end
 
+  `CHC_ASSERT(NoStaleOfMaskedDevice, decision_o.evt.stale |-> !req_masked)
+  `CHC_ASSERT(NoPopOfMaskedDevice, decision_o.pop |-> !req_masked)
   `CHC_ASSERT(RetryOnlyLineOps, decision_o.retry |-> line_op)
   `CHC_ASSERT(PopOnlyIntake, decision_o.pop |-> is_intake)
   `CHC_ASSERT(VictimWithWay, decision_o.victim_alloc |-> (needs_way && !lookup_i.hit))

@@ -53,23 +53,49 @@ module chc_home_slice_intake
   set_t init_set_q;
   logic init_done_q;
 
-  // arbitration
+  // a waiting walk step is offered a cycle before its share is due, because a same-set hold
+  // can take that cycle and a hold never lasts two
+  localparam int unsigned WalkDue = WalkWaitMax - 1;
+
+  // a waiting eviction goes ahead of reads once after this many reads went ahead of it
+  localparam int unsigned ReadsAheadMax = 4;
+  localparam int unsigned ReadsAheadWidth = $clog2(ReadsAheadMax + 1);
+
+  // intakes
   logic [Intakes-1:0] intake_valid;
+  logic [Intakes-1:0] intake_evict;
   logic [Intakes-1:0] intake_req;
-  logic [Intakes-1:0] intake_grant;
-  intake_t intake_pick;
-  logic intake_any;
   logic [Intakes-1:0] inflight_q;
   logic [Intakes-1:0] blocked_q;
+  op_t [Intakes-1:0] intake_ops;
+
+  // reads and host accesses ahead of evictions
+  logic [Intakes-1:0] read_req;
+  logic [Intakes-1:0] read_grant;
+  intake_t read_idx;
+  logic read_any;
+  logic [Intakes-1:0] evict_req;
+  logic [Intakes-1:0] evict_grant;
+  intake_t evict_idx;
+  logic evict_any;
+  logic use_evict;
+  logic evict_waiting;
+  logic evict_taken;
+  logic evict_passed;
+  logic [ReadsAheadWidth-1:0] reads_ahead_q;
+  logic evict_turn_q;
+  logic [Intakes-1:0] intake_grant;
+  logic intake_any;
+  op_t intake_op;
+
+  // S0 pick
   logic [WalkWaitWidth-1:0] walk_wait_q;
   logic walk_req;
-  logic walk_turn;
+  logic walk_due;
   logic pick_init;
   logic pick_walk;
   logic pick_entry;
   logic pick_intake;
-  op_t intake_op;
-  dev_t pick_dev;
 
   function automatic txn_kind_e kind_of_req(req_op_e op);
     unique case (op)
@@ -102,33 +128,103 @@ module chc_home_slice_intake
 
   assign init_done_o = init_done_q;
 
-  // intakes
-  for (genvar d = 0; d < Devices; d++) begin : g_intake_valid
+  // intake heads as operation records
+  for (genvar d = 0; d < Devices; d++) begin : g_intake_dev
     assign intake_valid[d] = req_valid_i[d];
+    assign intake_evict[d] = req_msg_i[d].op inside {ReqCleanEvict, ReqDirtyEvict};
+
+    always_comb begin
+      intake_ops[d] = '0;
+      intake_ops[d].src = OpIntake;
+      intake_ops[d].kind = kind_of_req(req_msg_i[d].op);
+      intake_ops[d].line = req_msg_i[d].addr;
+      intake_ops[d].set = sf_set_of(req_msg_i[d].addr, SetWidth);
+      intake_ops[d].tag = req_msg_i[d].tag;
+      intake_ops[d].dev = dev_t'(d);
+    end
   end
+
   assign intake_valid[IntakeHost] = host_valid_i;
+  assign intake_evict[IntakeHost] = 1'b0;
+
+  always_comb begin
+    intake_ops[IntakeHost] = '0;
+    intake_ops[IntakeHost].src = OpIntake;
+    intake_ops[IntakeHost].kind = host_write_i ? TxnHostWrite : TxnHostRead;
+    intake_ops[IntakeHost].line = host_line_i;
+    intake_ops[IntakeHost].set = sf_set_of(host_line_i, SetWidth);
+    intake_ops[IntakeHost].tag = req_tag_t'(host_idx_i);
+  end
 
   // a buffer write that lost its bank stops new messages for a cycle, so that S3 has a gap
   assign intake_req = intake_valid & ~inflight_q & ~blocked_q & {Intakes{init_done_q && !starve_i}};
-  assign walk_req = init_done_q && walk_valid_i;
-  assign walk_turn = walk_req && (walk_wait_q == WalkWaitWidth'(WalkWaitMax));
+  assign read_req = intake_req & ~intake_evict;
+  assign evict_req = intake_req & intake_evict;
 
   chc_rr_arb #(
       .N(Intakes)
-  ) u_arb (
+  ) u_read_arb (
       .clk_i,
       .rst_ni,
-      .req_i      (intake_req),
-      .advance_i  (pick_intake && advance_i),
-      .grant_o    (intake_grant),
-      .grant_idx_o(intake_pick),
-      .valid_o    (intake_any)
+      .req_i      (read_req),
+      .advance_i  (pick_intake && advance_i && !use_evict),
+      .grant_o    (read_grant),
+      .grant_idx_o(read_idx),
+      .valid_o    (read_any)
   );
 
-  // woken waiters first, then a walk step whose share is due, then the intakes
+  chc_rr_arb #(
+      .N(Intakes)
+  ) u_evict_arb (
+      .clk_i,
+      .rst_ni,
+      .req_i      (evict_req),
+      .advance_i  (pick_intake && advance_i && use_evict),
+      .grant_o    (evict_grant),
+      .grant_idx_o(evict_idx),
+      .valid_o    (evict_any)
+  );
+
+  assign use_evict = evict_any && (evict_turn_q || !read_any);
+  assign intake_grant = use_evict ? evict_grant : read_grant;
+  assign intake_any = read_any || evict_any;
+
+  // reads taken while an eviction could have gone, counted until an eviction goes or none is
+  // left outside the pipeline
+  assign evict_waiting = (intake_valid & intake_evict & ~inflight_q) != '0;
+  assign evict_taken = pick_intake && advance_i && use_evict;
+  assign evict_passed = pick_intake && advance_i && !use_evict && evict_any;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_ahead_q <= '0;
+      evict_turn_q  <= 1'b0;
+    end else if (evict_taken || !evict_waiting) begin
+      reads_ahead_q <= '0;
+      evict_turn_q  <= 1'b0;
+    end else if (evict_passed && !evict_turn_q) begin
+      reads_ahead_q <= reads_ahead_q + 1'b1;
+      evict_turn_q  <= reads_ahead_q == ReadsAheadWidth'(ReadsAheadMax - 1);
+    end
+  end
+
+  // one-hot select of the granted head
+  always_comb begin
+    logic [$bits(op_t)-1:0] picked;
+    picked = '0;
+    for (int unsigned i = 0; i < Intakes; i++) begin
+      picked |= {$bits(op_t) {intake_grant[i]}} & intake_ops[i];
+    end
+    intake_op = op_t'(picked);
+    intake_op.intake = use_evict ? evict_idx : read_idx;
+  end
+
+  // a walk step whose share is due goes first, then woken waiters and fixes, then the intakes
+  assign walk_req = init_done_q && walk_valid_i;
+  assign walk_due = walk_req && (walk_wait_q >= WalkWaitWidth'(WalkDue));
   assign pick_init = init_active_q;
-  assign pick_entry = !init_active_q && entry_valid_i;
-  assign pick_walk = !init_active_q && !entry_valid_i && walk_req && (walk_turn || !intake_any);
+  assign pick_walk = !init_active_q && walk_req && (walk_due || (!entry_valid_i && !intake_any));
+  assign pick_entry = !init_active_q && entry_valid_i && !walk_due;
   assign pick_intake = !init_active_q && !entry_valid_i && !pick_walk && intake_any;
   assign s0_fire_o = advance_i && (pick_init || pick_walk || pick_entry || pick_intake);
   assign entry_take_o = pick_entry && advance_i;
@@ -139,29 +235,9 @@ module chc_home_slice_intake
       walk_wait_q <= '0;
     end else if (walk_ready_o || !walk_req) begin
       walk_wait_q <= '0;
-    end else if (!walk_turn) begin
+    end else if (walk_wait_q != WalkWaitWidth'(WalkWaitMax)) begin
       walk_wait_q <= walk_wait_q + 1'b1;
     end
-  end
-
-  // operation record
-  assign pick_dev = intake_pick[DevWidth-1:0];
-
-  always_comb begin
-    intake_op = '0;
-    intake_op.src = OpIntake;
-    intake_op.intake = intake_pick;
-    if (intake_pick == intake_t'(IntakeHost)) begin
-      intake_op.kind = host_write_i ? TxnHostWrite : TxnHostRead;
-      intake_op.line = host_line_i;
-      intake_op.tag  = req_tag_t'(host_idx_i);
-    end else begin
-      intake_op.kind = kind_of_req(req_msg_i[pick_dev].op);
-      intake_op.line = req_msg_i[pick_dev].addr;
-      intake_op.tag  = req_msg_i[pick_dev].tag;
-      intake_op.dev  = pick_dev;
-    end
-    intake_op.set = sf_set_of(intake_op.line, SetWidth);
   end
 
   always_comb begin
@@ -169,13 +245,13 @@ module chc_home_slice_intake
     if (pick_init) begin
       s0_op_o.src = OpInit;
       s0_op_o.set = sf_set_t'(init_set_q);
-    end else if (pick_entry) begin
-      s0_op_o = entry_op_i;
     end else if (pick_walk) begin
       s0_op_o.src = (walk_i.kind == WalkClaim) ? OpClaim : OpDevice;
       s0_op_o.set = walk_i.set;
       s0_op_o.region = walk_i.region;
       s0_op_o.devices = walk_i.devices;
+    end else if (pick_entry) begin
+      s0_op_o = entry_op_i;
     end else begin
       s0_op_o = intake_op;
     end
@@ -210,7 +286,17 @@ module chc_home_slice_intake
   `CHC_ASSERT(InitDoneStays, init_done_q |=> init_done_q)
   `CHC_ASSERT(OneOfEachIntake, pick_intake && s0_fire_o |-> ((intake_grant & inflight_q) == '0))
   `CHC_ASSERT(WalkStepHeld, walk_valid_i && !walk_ready_o |=> walk_valid_i && $stable(walk_i))
+  `CHC_ASSERT(GrantOneHot, $onehot0(intake_grant) && ((intake_grant & ~intake_req) == '0))
+  `CHC_ASSERT(ReadsFirst, pick_intake && read_any && !evict_turn_q |-> !use_evict)
+  `CHC_ASSERT(EvictionAtBound, pick_intake && evict_any && evict_turn_q |-> use_evict)
+  `CHC_ASSERT(ReadsAheadBounded, reads_ahead_q <= ReadsAheadWidth'(ReadsAheadMax))
+  `CHC_ASSERT(WalkShare, walk_req && (walk_wait_q == WalkWaitWidth'(WalkWaitMax)) |-> walk_ready_o)
   `CHC_ASSERT_KNOWN(PickKnown, {s0_fire_o, entry_take_o, walk_ready_o})
-  `CHC_COVER(WalkTurn, walk_turn)
+  `CHC_COVER(EvictionBoundReached, evict_turn_q && evict_waiting)
+  `CHC_COVER(EvictionWinsAtBound, evict_taken && evict_turn_q && read_any)
+  `CHC_COVER(ReadPassesEviction, evict_passed)
+  `CHC_COVER(WalkShareDue, walk_due)
+  `CHC_COVER(WalkDueHeld, walk_due && !advance_i)
+  `CHC_COVER(WalkBeforeWaiter, walk_ready_o && entry_valid_i)
 
 endmodule

@@ -65,14 +65,19 @@ module chc_home_slice_mem
     input  mem_r_t  mem_r_i
 );
 
-  // read address register
+  // read address register, which holds the pick as a one-hot vector
   logic ar_valid_q;
-  mem_ax_t ar_q;
+  logic ar_sent_q;
+  txn_vec_t ar_pick_q;
+  txn_idx_t ar_idx_q;
+  logic ar_still_ready;
+  logic ar_live;
   logic ar_load;
+  txn_vec_t ar_cand;
   txn_vec_t ar_grant;
-  line_hi_t ar_line;
   txn_idx_t ar_grant_idx;
   logic ar_grant_valid;
+  line_hi_t ar_line;
 
   // write address and data
   logic out_valid;
@@ -83,9 +88,14 @@ module chc_home_slice_mem
   logic aw_sent_q;
   logic w_sent_q;
 
-  // read data register
-  logic r_valid_q;
-  mem_r_t r_q;
+  // read data buffer, two entries
+  logic r_take;
+  logic r_valid;
+  mem_r_t r_head;
+  mem_r_t [1:0] r_slot_q;
+  logic r_wr_ptr_q;
+  logic r_rd_ptr_q;
+  logic [1:0] r_count_q;
   logic r_err;
   logic r_finish;
 
@@ -114,46 +124,56 @@ module chc_home_slice_mem
   endfunction
 
   // AR
-  assign ar_load = !ar_valid_q || mem_ar_ready_i;
+  // The table takes the pick one cycle after the arbiter, when the request first goes out, so that
+  // neither its index decode nor the address mux follows the arbiter. A request whose entry is no
+  // longer ready by then (its requester's link fell) is dropped.
+  assign ar_still_ready = (rd_ready_i & ar_pick_q) != '0;
+  assign ar_live = ar_valid_q && (ar_sent_q || ar_still_ready);
+  assign ar_load = !ar_live || mem_ar_ready_i;
+  assign ar_cand = rd_ready_i & ~ar_pick_q;
 
-  chc_rr_arb #(
-      .N(Txns)
-  ) u_ar_arb (
+  chc_home_pick #(
+      .N     (Txns),
+      .Groups(PickGroups)
+  ) u_ar_pick (
       .clk_i,
       .rst_ni,
-      .req_i      (rd_ready_i),
+      .req_i      (ar_cand),
       .advance_i  (ar_load),
       .grant_o    (ar_grant),
       .grant_idx_o(ar_grant_idx),
       .valid_o    (ar_grant_valid)
   );
 
-  assign rd_pick_o = ar_load && ar_grant_valid;
-  assign rd_pick_idx_o = ar_grant_idx;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
+      ar_sent_q  <= 1'b0;
+      ar_pick_q  <= '0;
+      ar_idx_q   <= '0;
     end else if (ar_load) begin
       ar_valid_q <= ar_grant_valid;
+      ar_sent_q  <= 1'b0;
+      ar_pick_q  <= ar_grant;
+      ar_idx_q   <= ar_grant_idx;
+    end else begin
+      ar_sent_q <= 1'b1;
     end
   end
 
+  assign rd_pick_o = ar_valid_q && !ar_sent_q && ar_still_ready;
+  assign rd_pick_idx_o = ar_idx_q;
+
+  // the line of a picked entry stays put until its read has its response
   always_comb begin
     ar_line = '0;
     for (int unsigned i = 0; i < Txns; i++) begin
-      ar_line |= ar_grant[i] ? line_i[i] : '0;
+      ar_line |= ar_pick_q[i] ? line_i[i] : '0;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (ar_load) begin
-      ar_q <= line_request(ar_grant_idx, ar_line);
-    end
-  end
-
-  assign mem_ar_valid_o = ar_valid_q;
-  assign mem_ar_o = ar_q;
+  assign mem_ar_valid_o = ar_live;
+  assign mem_ar_o = line_request(ar_idx_q, ar_line);
 
   // AW and W can leave in different cycles, and the pair is done when both have left
   chc_home_slice_out #(
@@ -206,39 +226,51 @@ module chc_home_slice_mem
   assign w_done_o = mem_w_valid_o && mem_w_ready_i;
   assign w_done_idx_o = out_idx;
 
-  // R is held until it is written into the buffer or its error is taken
-  assign r_err = resp_err(r_q.resp);
-  assign r_finish = r_valid_q && (r_err ? rd_err_take_i : buf_wr_grant_i);
-  assign mem_r_ready_o = enable_i && (!r_valid_q || r_finish);
+  // R enters a two-entry buffer, so that ready comes from flops and not from the buffer grant.
+  // The head is held until it is written into the data buffer or its error is taken.
+  assign mem_r_ready_o = enable_i && (r_count_q != 2'd2);
+  assign r_take = mem_r_valid_i && mem_r_ready_o;
+  assign r_valid = r_count_q != 2'd0;
+  assign r_head = r_slot_q[r_rd_ptr_q];
+  assign r_err = resp_err(r_head.resp);
+  assign r_finish = r_valid && (r_err ? rd_err_take_i : buf_wr_grant_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r_valid_q <= 1'b0;
-    end else if (mem_r_ready_o) begin
-      r_valid_q <= mem_r_valid_i;
+      r_wr_ptr_q <= 1'b0;
+      r_rd_ptr_q <= 1'b0;
+      r_count_q  <= 2'd0;
+    end else begin
+      if (r_take) begin
+        r_wr_ptr_q <= !r_wr_ptr_q;
+      end
+      if (r_finish) begin
+        r_rd_ptr_q <= !r_rd_ptr_q;
+      end
+      r_count_q <= r_count_q + 2'(r_take) - 2'(r_finish);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (mem_r_ready_o && mem_r_valid_i) begin
-      r_q <= mem_r_i;
+    if (r_take) begin
+      r_slot_q[r_wr_ptr_q] <= mem_r_i;
     end
   end
 
-  assign buf_wr_o = r_valid_q && !r_err;
-  assign buf_wr_idx_o = r_q.id;
-  assign buf_wr_word_o = '{strb: '1, data: r_q.data};
+  assign buf_wr_o = r_valid && !r_err;
+  assign buf_wr_idx_o = r_head.id;
+  assign buf_wr_word_o = '{strb: '1, data: r_head.data};
 
   assign rd_done_o = r_finish;
-  assign rd_done_idx_o = r_q.id;
+  assign rd_done_idx_o = r_head.id;
   assign rd_done_err_o = r_err;
 
-  assign rd_err_valid_o = r_valid_q && r_err;
+  assign rd_err_valid_o = r_valid && r_err;
   assign rd_err_o = '{
           valid: 1'b1,
           cause: ErrMemRead,
           dev: '0,
-          addr: {line_of(line_i[r_q.id], slice_t'(SliceIndex)), LineOffsetWidth'(0)}
+          addr: {line_of(line_i[r_head.id], slice_t'(SliceIndex)), LineOffsetWidth'(0)}
       };
 
   // a B error is kept for the error output, and B waits while one is kept
@@ -274,7 +306,10 @@ module chc_home_slice_mem
   `CHC_ASSERT(ArStable, mem_ar_valid_o && !mem_ar_ready_i |=> mem_ar_valid_o && $stable(mem_ar_o))
   `CHC_ASSERT(AwStable, mem_aw_valid_o && !mem_aw_ready_i |=> mem_aw_valid_o && $stable(mem_aw_o))
   `CHC_ASSERT(WStable, mem_w_valid_o && !mem_w_ready_i |=> mem_w_valid_o && $stable(mem_w_o))
-  `CHC_ASSERT(ROneBeat, r_valid_q |-> r_q.last)
+  `CHC_ASSERT(ROneBeat, r_valid |-> r_head.last)
+  `CHC_ASSERT(RCountInRange, r_count_q <= 2'd2)
+  `CHC_ASSERT(ArPickOneHot, $onehot0(ar_pick_q))
+  `CHC_ASSERT(ArIndexOfPick, ar_valid_q |-> ar_pick_q[ar_idx_q])
   `CHC_ASSERT(ErrTakeHeld, wr_err_take_i |-> b_err_valid_q)
   `CHC_ASSERT(ReadErrTakeHeld, rd_err_take_i |-> rd_err_valid_o)
   `CHC_ASSERT_KNOWN(AxiValidKnown, {mem_ar_valid_o, mem_aw_valid_o, mem_w_valid_o})

@@ -59,9 +59,10 @@ module chc_home_slice_out
   assign launch = cand_valid_q && out_free && (!cand_data_q || rd_grant_i);
   assign cand_load = !cand_valid_q || launch;
 
-  chc_rr_arb #(
-      .N(Txns)
-  ) u_arb (
+  chc_home_pick #(
+      .N     (Txns),
+      .Groups(PickGroups)
+  ) u_pick (
       .clk_i,
       .rst_ni,
       .req_i      (ready_i),

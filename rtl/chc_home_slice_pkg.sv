@@ -12,13 +12,21 @@ package chc_home_slice_pkg;
   localparam int unsigned BufBanks = 2;
   localparam int unsigned BufDepth = Txns / BufBanks;
 
-  // readers of the data buffer
-  localparam int unsigned Readers = 4;
-  localparam int unsigned ReaderRsp = 0;
-  localparam int unsigned ReaderHost = 1;
-  localparam int unsigned ReaderWrite = 2;
-  localparam int unsigned ReaderMerge = 3;
-  localparam int unsigned AnswerReaders = 2;
+  // readers of the data buffer: the answer lanes of the devices and the host, then the memory
+  // writer and the host write merge
+  localparam int unsigned AnswerReaders = Devices + 1;
+  localparam int unsigned Readers = AnswerReaders + 2;
+  localparam int unsigned ReaderHost = Devices;
+  localparam int unsigned ReaderWrite = AnswerReaders;
+  localparam int unsigned ReaderMerge = AnswerReaders + 1;
+
+  // a lower class wins once after the higher class has gone ahead of it this many times: WbAck
+  // behind GO in an answer lane, memory write data behind answer data at a buffer read port
+  localparam int unsigned PrecedenceMax = 4;
+  localparam int unsigned PrecedenceWidth = 3;
+
+  // groups of the transaction pickers
+  localparam int unsigned PickGroups = 8;
 
   // a waiting walk step wins S0 after this many cycles
   localparam int unsigned WalkWaitMax = 7;
@@ -198,11 +206,6 @@ package chc_home_slice_pkg;
     host_idx_t idx;
     logic err;
   } host_head_t;
-
-  typedef struct packed {
-    snp_op_e   op;
-    dev_mask_t mask;
-  } snp_head_t;
 
   function automatic line_t line_of(line_hi_t line_hi, slice_t slice);
     return {line_hi, slice};

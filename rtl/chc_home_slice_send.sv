@@ -12,224 +12,253 @@ module chc_home_slice_send
     input dev_mask_t            masked_i,
     input line_hi_t  [Txns-1:0] line_i,
 
-    // snoops
-    input  txn_vec_t             snp_ready_i,
-    input  snp_head_t [Txns-1:0] snp_head_i,
-    output logic                 snp_pick_o,
-    output txn_idx_t             snp_pick_idx_o,
-    output logic                 snp_sent_o,
-    output txn_idx_t             snp_sent_idx_o,
-    output dev_mask_t            snp_sent_mask_o,
-    output logic                 snp_free_o,
-    output txn_idx_t             snp_free_idx_o,
-    output logic                 snp_valid_o,
-    output home_snp_t            snp_o,
-    input  dev_mask_t            snp_grant_i,
+    // snoops, one lane per device
+    input  txn_vec_t [Devices-1:0] snp_ready_i,
+    input  snp_op_e  [   Txns-1:0] snp_op_i,
+    output txn_vec_t [Devices-1:0] snp_pick_o,
+    output txn_vec_t [Devices-1:0] snp_sent_o,
+    output txn_vec_t               snp_held_o,
+    output logic     [Devices-1:0] snp_valid_o,
+    output snp_msg_t [Devices-1:0] snp_o,
+    input  logic     [Devices-1:0] snp_grant_i,
 
-    // answers to devices
-    input  txn_vec_t             rsp_ready_i,
-    input  home_rsp_t [Txns-1:0] rsp_head_i,
-    input  txn_vec_t             rsp_with_data_i,
-    output logic                 rsp_pick_o,
-    output txn_idx_t             rsp_pick_idx_o,
-    output logic                 rsp_sent_o,
-    output txn_idx_t             rsp_sent_idx_o,
-    output logic                 rsp_valid_o,
-    output home_rsp_t            rsp_o,
-    output data_t                rsp_data_o,
-    input  logic                 rsp_grant_i,
+    // answers to devices, one lane per device
+    input  txn_vec_t                   rsp_ready_i,
+    input  txn_vec_t                   rsp_go_i,
+    input  home_rsp_t [      Txns-1:0] rsp_head_i,
+    input  txn_vec_t                   rsp_with_data_i,
+    input  txn_vec_t                   rsp_on_read_i,
+    output logic      [   Devices-1:0] rsp_valid_o,
+    output rsp_msg_t  [   Devices-1:0] rsp_o,
+    output logic      [   Devices-1:0] rsp_with_data_o,
+    output data_t     [   Devices-1:0] rsp_data_o,
+    input  logic      [   Devices-1:0] rsp_grant_i,
+    output logic      [GoErrWidth-1:0] go_err_sent_o,
+
+    // memory read data, which can go straight into an empty lane
+    input logic      rd_done_i,
+    input txn_idx_t  rd_done_idx_i,
+    input logic      rd_done_err_i,
+    input buf_word_t rd_word_i,
 
     // answers to the host port
     input  txn_vec_t              host_ready_i,
     input  host_head_t [Txns-1:0] host_head_i,
     input  txn_vec_t              host_with_data_i,
-    output logic                  host_pick_o,
-    output txn_idx_t              host_pick_idx_o,
-    output logic                  host_sent_o,
-    output txn_idx_t              host_sent_idx_o,
     output logic                  host_rsp_valid_o,
     output host_rsp_t             host_rsp_o,
     input  logic                  host_rsp_ready_i,
 
-    // data buffer reads of the two answer registers
+    // picks and holders of the answer lanes, host lane included
+    output txn_vec_t rsp_pick_o,
+    output txn_vec_t rsp_held_o,
+
+    // data buffer reads of the answer lanes
     output logic      [AnswerReaders-1:0] buf_rd_req_o,
     output txn_idx_t  [AnswerReaders-1:0] buf_rd_idx_o,
     input  logic      [AnswerReaders-1:0] buf_rd_grant_i,
     input  buf_word_t [     BufBanks-1:0] buf_rd_data_i
 );
 
-  logic snp_valid_q;
-  txn_idx_t snp_idx_q;
-  snp_op_e snp_op_q;
-  dev_mask_t snp_mask_q;
-  dev_mask_t snp_left;
-  logic snp_load;
-  txn_vec_t snp_grant_vec;
-  logic snp_pick_valid;
-  snp_head_t snp_pick_head;
-  logic [$bits(home_rsp_t)-1:0] rsp_out_head;
-  logic host_out_valid;
-  logic [$bits(host_head_t)-1:0] host_out_head;
-  host_head_t host_out;
-  logic host_take;
-  dev_t turn_q;
-  dev_t prefer_dev;
-  txn_vec_t rsp_prefer;
-  txn_vec_t rsp_pick_ready;
-  // verilator lint_off UNUSEDSIGNAL
-  // the strobes of a buffer word matter only on W
-  buf_word_t rsp_out_word;
-  buf_word_t host_out_word;
-  // verilator lint_on UNUSEDSIGNAL
+  txn_vec_t [Devices-1:0] snp_held;
+  txn_vec_t [Devices-1:0] dev_of;
+  rsp_msg_t [Txns-1:0] rsp_head_msgs;
+  txn_vec_t [Devices-1:0] rsp_pick;
+  txn_vec_t [Devices-1:0] rsp_held;
+  txn_vec_t host_pick;
+  txn_vec_t host_held;
+  logic [Devices-1:0] rsp_sent;
+  logic [Devices-1:0] go_err_sent;
 
-  // the snoop register keeps the devices that have not granted yet
-  assign snp_left = snp_mask_q & ~snp_grant_i & ~masked_i;
-  assign snp_load = !snp_valid_q || (snp_left == '0);
+  // memory read data that completes an answer
+  txn_vec_t done_vec;
+  txn_vec_t bypass_vec;
+  rsp_msg_t bypass_msg;
+  logic [Devices-1:0] bypass_ready;
+  logic [Devices-1:0] bypass;
 
-  chc_rr_arb #(
-      .N(Txns)
-  ) u_snp_arb (
-      .clk_i,
-      .rst_ni,
-      .req_i      (snp_ready_i),
-      .advance_i  (snp_load),
-      .grant_o    (snp_grant_vec),
-      .grant_idx_o(snp_pick_idx_o),
-      .valid_o    (snp_pick_valid)
-  );
-
-  always_comb begin
-    snp_pick_head = '0;
-    for (int unsigned i = 0; i < Txns; i++) begin
-      snp_pick_head |= snp_grant_vec[i] ? snp_head_i[i] : '0;
-    end
+  // snoops
+  for (genvar d = 0; d < Devices; d++) begin : g_snp
+    chc_home_slice_snp_lane #(
+        .SliceIndex(SliceIndex)
+    ) u_lane (
+        .clk_i,
+        .rst_ni,
+        .masked_i(masked_i[d]),
+        .ready_i (snp_ready_i[d]),
+        .op_i    (snp_op_i),
+        .line_i,
+        .pick_o  (snp_pick_o[d]),
+        .held_o  (snp_held[d]),
+        .sent_o  (snp_sent_o[d]),
+        .valid_o (snp_valid_o[d]),
+        .snp_o   (snp_o[d]),
+        .grant_i (snp_grant_i[d])
+    );
   end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snp_valid_q <= 1'b0;
-      snp_mask_q  <= '0;
-    end else if (snp_load) begin
-      snp_valid_q <= snp_pick_valid;
-      snp_mask_q  <= snp_pick_head.mask;
-    end else begin
-      snp_mask_q <= snp_left;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (snp_load) begin
-      snp_idx_q <= snp_pick_idx_o;
-      snp_op_q  <= snp_pick_head.op;
-    end
-  end
-
-  assign snp_o = '{
-          mask: snp_mask_q & ~masked_i,
-          msg: '{
-              op: snp_op_q,
-              addr: line_of(line_i[snp_idx_q], slice_t'(SliceIndex)),
-              tag: snp_tag_of(slice_t'(SliceIndex), snp_idx_q)
-          }
-      };
-  assign snp_valid_o = snp_valid_q && (snp_o.mask != '0);
 
   // answers to devices
-  // in each cycle every slice prefers another device, so that the four answer registers mostly
-  // wait on different links. A message is picked two cycles before it is offered.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      turn_q <= '0;
-    end else begin
-      turn_q <= turn_q + 1'b1;
+  always_comb begin
+    for (int unsigned i = 0; i < Txns; i++) begin
+      rsp_head_msgs[i] = rsp_head_i[i].msg;
+      for (int unsigned d = 0; d < Devices; d++) begin
+        dev_of[d][i] = rsp_head_i[i].dev == dev_t'(d);
+      end
     end
   end
-
-  assign prefer_dev = turn_q + dev_t'(SliceIndex) + dev_t'(2);
 
   always_comb begin
     for (int unsigned i = 0; i < Txns; i++) begin
-      rsp_prefer[i] = rsp_ready_i[i] && (rsp_head_i[i].dev == prefer_dev);
+      done_vec[i] = rd_done_i && !rd_done_err_i && (rd_done_idx_i == txn_idx_t'(i));
     end
   end
 
-  assign rsp_pick_ready = (rsp_prefer != '0) ? rsp_prefer : rsp_ready_i;
+  assign bypass_vec = done_vec & rsp_on_read_i;
 
-  chc_home_slice_out #(
-      .HeadWidth($bits(home_rsp_t))
-  ) u_rsp (
-      .clk_i,
-      .rst_ni,
-      .ready_i    (rsp_pick_ready),
-      .head_i     (rsp_head_i),
-      .with_data_i(rsp_with_data_i),
-      .pick_o     (rsp_pick_o),
-      .pick_idx_o (rsp_pick_idx_o),
-      .rd_req_o   (buf_rd_req_o[ReaderRsp]),
-      .rd_idx_o   (buf_rd_idx_o[ReaderRsp]),
-      .rd_grant_i (buf_rd_grant_i[ReaderRsp]),
-      .rd_data_i  (buf_rd_data_i),
-      .out_valid_o(rsp_valid_o),
-      .out_idx_o  (rsp_sent_idx_o),
-      .out_head_o (rsp_out_head),
-      .out_word_o (rsp_out_word),
-      .take_i     (rsp_valid_o && rsp_grant_i)
-  );
+  always_comb begin
+    bypass_msg = '0;
+    for (int unsigned i = 0; i < Txns; i++) begin
+      bypass_msg |= bypass_vec[i] ? rsp_head_i[i].msg : '0;
+    end
+  end
 
-  assign rsp_o = home_rsp_t'(rsp_out_head);
-  assign rsp_data_o = rsp_out_word.data;
+  for (genvar d = 0; d < Devices; d++) begin : g_rsp
+    // verilator lint_off UNUSEDSIGNAL
+    // the strobes of a buffer word matter only on W
+    buf_word_t word;
+    // verilator lint_on UNUSEDSIGNAL
 
-  // responses to the host port
-  chc_home_slice_out #(
+    assign bypass[d] = bypass_ready[d] && ((bypass_vec & dev_of[d]) != '0);
+
+    chc_home_slice_lane #(
+        .HeadWidth($bits(rsp_msg_t))
+    ) u_lane (
+        .clk_i,
+        .rst_ni,
+        .drop_i         (masked_i[d]),
+        .ready_i        (rsp_ready_i & dev_of[d]),
+        .first_i        (rsp_go_i),
+        .head_i         (rsp_head_msgs),
+        .with_data_i    (rsp_with_data_i),
+        .pick_o         (rsp_pick[d]),
+        .held_o         (rsp_held[d]),
+        .bypass_ready_o (bypass_ready[d]),
+        .bypass_i       (bypass[d]),
+        .bypass_onehot_i(bypass_vec),
+        .bypass_head_i  (bypass_msg),
+        .bypass_word_i  (rd_word_i),
+        .rd_req_o       (buf_rd_req_o[d]),
+        .rd_idx_o       (buf_rd_idx_o[d]),
+        .rd_grant_i     (buf_rd_grant_i[d]),
+        .rd_data_i      (buf_rd_data_i),
+        .valid_o        (rsp_valid_o[d]),
+        .head_o         (rsp_o[d]),
+        .with_data_o    (rsp_with_data_o[d]),
+        .word_o         (word),
+        .take_i         (rsp_grant_i[d])
+    );
+
+    assign rsp_data_o[d] = word.data;
+    assign rsp_sent[d] = rsp_valid_o[d] && rsp_grant_i[d];
+    assign go_err_sent[d] = rsp_sent[d] && (rsp_o[d].op == RspGoErr);
+  end
+
+  always_comb begin
+    go_err_sent_o = '0;
+    for (int unsigned d = 0; d < Devices; d++) begin
+      go_err_sent_o += GoErrWidth'(go_err_sent[d]);
+    end
+  end
+
+  // answers to the host port
+  host_head_t host_out;
+  logic host_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // the host lane takes no bypass, its data flag is in its head, and W alone needs the strobes
+  logic host_bypass_ready;
+  logic host_with_data;
+  buf_word_t host_word;
+  // verilator lint_on UNUSEDSIGNAL
+
+  chc_home_slice_lane #(
       .HeadWidth($bits(host_head_t))
-  ) u_host_rsp (
+  ) u_host (
       .clk_i,
       .rst_ni,
-      .ready_i    (host_ready_i),
-      .head_i     (host_head_i),
-      .with_data_i(host_with_data_i),
-      .pick_o     (host_pick_o),
-      .pick_idx_o (host_pick_idx_o),
-      .rd_req_o   (buf_rd_req_o[ReaderHost]),
-      .rd_idx_o   (buf_rd_idx_o[ReaderHost]),
-      .rd_grant_i (buf_rd_grant_i[ReaderHost]),
-      .rd_data_i  (buf_rd_data_i),
-      .out_valid_o(host_out_valid),
-      .out_idx_o  (host_sent_idx_o),
-      .out_head_o (host_out_head),
-      .out_word_o (host_out_word),
-      .take_i     (host_take)
+      .drop_i         (1'b0),
+      .ready_i        (host_ready_i),
+      .first_i        ('1),
+      .head_i         (host_head_i),
+      .with_data_i    (host_with_data_i),
+      .pick_o         (host_pick),
+      .held_o         (host_held),
+      .bypass_ready_o (host_bypass_ready),
+      .bypass_i       (1'b0),
+      .bypass_onehot_i('0),
+      .bypass_head_i  ('0),
+      .bypass_word_i  ('0),
+      .rd_req_o       (buf_rd_req_o[ReaderHost]),
+      .rd_idx_o       (buf_rd_idx_o[ReaderHost]),
+      .rd_grant_i     (buf_rd_grant_i[ReaderHost]),
+      .rd_data_i      (buf_rd_data_i),
+      .valid_o        (host_valid),
+      .head_o         (host_out),
+      .with_data_o    (host_with_data),
+      .word_o         (host_word),
+      .take_i         (host_valid && host_rsp_ready_i)
   );
 
-  assign host_out = host_head_t'(host_out_head);
-  assign host_take = host_out_valid && host_rsp_ready_i;
-  assign host_rsp_valid_o = host_out_valid;
+  assign host_rsp_valid_o = host_valid;
   assign host_rsp_o = '{
           write: host_out.write,
           idx: host_out.idx,
           err: host_out.err,
-          data: host_out_word.data
+          data: host_word.data
       };
 
-  assign snp_pick_o = snp_load && snp_pick_valid;
-  assign snp_sent_mask_o = snp_grant_i & snp_o.mask;
-  assign snp_sent_o = snp_valid_o && (snp_sent_mask_o != '0);
-  assign snp_sent_idx_o = snp_idx_q;
-  assign snp_free_o = snp_valid_q && (snp_left == '0);
-  assign snp_free_idx_o = snp_idx_q;
-  assign rsp_sent_o = rsp_valid_o && rsp_grant_i;
-  assign host_sent_o = host_take;
+  // table views
+  always_comb begin
+    snp_held_o = '0;
+    rsp_pick_o = host_pick;
+    rsp_held_o = host_held;
+    for (int unsigned d = 0; d < Devices; d++) begin
+      snp_held_o |= snp_held[d];
+      rsp_pick_o |= rsp_pick[d];
+      rsp_held_o |= rsp_held[d];
+    end
+  end
 
-  `CHC_ASSERT(SnpGrantOnMask, (snp_grant_i & ~snp_o.mask) == '0)
-  `CHC_ASSERT(SnpNeverToMasked, snp_valid_o |-> ((snp_o.mask & masked_i) == '0))
-  `CHC_ASSERT(SnpStable, snp_valid_o && (snp_grant_i == '0) |=> $changed(masked_i)
-                         || (snp_valid_o && $stable(snp_o)))
-  `CHC_ASSERT(RspGrantOnValid, rsp_grant_i |-> rsp_valid_o)
-  `CHC_ASSERT(RspStable, rsp_valid_o && !rsp_grant_i |=> rsp_valid_o && $stable(rsp_o) && $stable
-                         (rsp_data_o))
+  // checks
+  for (genvar d = 0; d < Devices; d++) begin : g_check
+    `CHC_ASSERT(RspGrantOnValid, rsp_grant_i[d] |-> rsp_valid_o[d])
+    `CHC_ASSERT(SnpGrantOnValid, snp_grant_i[d] |-> snp_valid_o[d])
+    `CHC_ASSERT(RspStable,
+                rsp_valid_o[d] && !rsp_grant_i[d] |=> masked_i[d] || (rsp_valid_o[d] && $stable(
+                    {rsp_o[d], rsp_with_data_o[d], rsp_data_o[d]}
+                )))
+    `CHC_ASSERT(
+        SnpStable,
+        snp_valid_o[d] && !snp_grant_i[d] |=> masked_i[d] || (snp_valid_o[d] && $stable(snp_o[d])))
+    `CHC_ASSERT(NothingToMasked, masked_i[d] |-> !rsp_valid_o[d] && !snp_valid_o[d])
+    `CHC_ASSERT(AnswerOfOwnDevice, (rsp_held[d] & ~dev_of[d]) == '0)
+    `CHC_ASSERT(HostNotInDeviceLane, (rsp_held[d] & host_held) == '0)
+    for (genvar e = d + 1; e < Devices; e++) begin : g_pair
+      `CHC_ASSERT(AnswerLanesDisjoint, (rsp_held[d] & rsp_held[e]) == '0)
+      `CHC_ASSERT(AnswerPicksDisjoint, (rsp_pick[d] & rsp_pick[e]) == '0)
+    end
+  end
+
+  `CHC_ASSERT(BypassOneEntry, $onehot0(bypass_vec))
+  `CHC_ASSERT(BypassOneLane, $onehot0(bypass))
   `CHC_ASSERT(HostRspStable, host_rsp_valid_o && !host_rsp_ready_i |=> host_rsp_valid_o && $stable
                              (host_rsp_o))
   `CHC_ASSERT_KNOWN(SendValidKnown, {snp_valid_o, rsp_valid_o, host_rsp_valid_o})
-  `CHC_ASSERT_KNOWN(RspKnown, rsp_valid_o ? rsp_o : '0)
+  `CHC_COVER(AllAnswerLanes, rsp_valid_o == '1)
+  `CHC_COVER(AllSnoopLanes, snp_valid_o == '1)
+  `CHC_COVER(AnswerWaitsBesideSend, ((rsp_valid_o & ~rsp_grant_i) != '0) && (rsp_sent != '0))
+  `CHC_COVER(SnoopWaitsBesideSend,
+             ((snp_valid_o & ~snp_grant_i) != '0) && ((snp_valid_o & snp_grant_i) != '0))
+  `CHC_COVER(BypassTaken, bypass != '0)
+  `CHC_COVER(TwoGoErrs, go_err_sent_o > GoErrWidth'(1))
 
 endmodule

@@ -51,20 +51,16 @@ module chc_home_slice_txn
     input logic       rd_done_err_i,
     input srsp_done_t srsp_done_i,
 
-    // snoop sender
-    output txn_vec_t             snp_ready_o,
-    output snp_head_t [Txns-1:0] snp_head_o,
-    input  logic                 snp_pick_i,
-    input  txn_idx_t             snp_pick_idx_i,
-    input  logic                 snp_sent_i,
-    input  txn_idx_t             snp_sent_idx_i,
-    input  dev_mask_t            snp_sent_mask_i,
-    input  logic                 snp_free_i,
-    input  txn_idx_t             snp_free_idx_i,
-    output dev_mask_t [Txns-1:0] snp_wait_o,
-    output txn_vec_t             owner_valid_o,
-    output dev_t      [Txns-1:0] owner_o,
-    output txn_vec_t             host_write_o,
+    // snoop lanes
+    output txn_vec_t  [Devices-1:0] snp_ready_o,
+    output snp_op_e   [   Txns-1:0] snp_op_o,
+    input  txn_vec_t  [Devices-1:0] snp_pick_i,
+    input  txn_vec_t  [Devices-1:0] snp_sent_i,
+    input  txn_vec_t                snp_held_i,
+    output dev_mask_t [   Txns-1:0] snp_wait_o,
+    output txn_vec_t                owner_valid_o,
+    output dev_t      [   Txns-1:0] owner_o,
+    output txn_vec_t                host_write_o,
 
     // memory master
     output line_hi_t [Txns-1:0] line_o,
@@ -81,21 +77,17 @@ module chc_home_slice_txn
     input  logic                b_done_i,
     input  txn_idx_t            b_done_idx_i,
 
-    // answers to devices and to the host port
+    // answer lanes, to the devices and to the host port
     output txn_vec_t              rsp_ready_o,
+    output txn_vec_t              rsp_go_o,
     output home_rsp_t  [Txns-1:0] rsp_head_o,
     output txn_vec_t              rsp_data_o,
-    input  logic                  rsp_pick_i,
-    input  txn_idx_t              rsp_pick_idx_i,
-    input  logic                  rsp_sent_i,
-    input  txn_idx_t              rsp_sent_idx_i,
+    output txn_vec_t              rsp_on_read_o,
     output txn_vec_t              host_ready_o,
     output host_head_t [Txns-1:0] host_head_o,
     output txn_vec_t              host_data_o,
-    input  logic                  host_pick_i,
-    input  txn_idx_t              host_pick_idx_i,
-    input  logic                  host_sent_i,
-    input  txn_idx_t              host_sent_idx_i,
+    input  txn_vec_t              rsp_pick_i,
+    input  txn_vec_t              rsp_held_i,
 
     // claims
     input  logic         claim_valid_i,
@@ -128,9 +120,7 @@ module chc_home_slice_txn
   txn_vec_t w_busy_q, w_busy_d;
   txn_vec_t b_wait_q, b_wait_d;
   txn_vec_t rsp_need_q, rsp_need_d;
-  txn_vec_t rsp_busy_q, rsp_busy_d;
   txn_vec_t rsp_err_q, rsp_err_d;
-  txn_vec_t snp_busy_q, snp_busy_d;
   txn_kind_e [Txns-1:0] kind_q, kind_d;
   rsp_when_e [Txns-1:0] rsp_when_q, rsp_when_d;
   rsp_op_e [Txns-1:0] rsp_op_q, rsp_op_d;
@@ -173,6 +163,13 @@ module chc_home_slice_txn
   logic entry_pick_valid;
   txn_vec_t entry_grant;
   txn_idx_t entry_pick_idx;
+  logic entry_pick_wake;
+  txn_kind_e entry_pick_kind;
+  line_hi_t entry_pick_line;
+  dev_t entry_pick_dev;
+  req_tag_t entry_pick_tag;
+  logic entry_pick_discard;
+  dev_mask_t entry_pick_fix_mask;
 
   // claims
   txn_vec_t claim_match_q;
@@ -212,10 +209,10 @@ module chc_home_slice_txn
     return sf_set_of(line_of(line_hi, slice_t'(SliceIndex)), SetWidth);
   endfunction
 
-  // per entry conditions
+  // per entry conditions. A snoop or answer in a lane counts as not yet sent.
   always_comb begin
     for (int unsigned i = 0; i < Txns; i++) begin
-      snoops_done[i] = (snp_send_q[i] == '0) && (snp_wait_q[i] == '0);
+      snoops_done[i] = (snp_send_q[i] == '0) && (snp_wait_q[i] == '0) && !snp_held_i[i];
       device_kind[i] = kind_q[i] inside {TxnRdShared, TxnRdOwn, TxnCleanEvict, TxnDirtyEvict};
       unique case (rsp_when_q[i])
         RspAtOnce: answer_ready[i] = 1'b1;
@@ -241,8 +238,7 @@ module chc_home_slice_txn
       end
       done[i] = valid_q[i] && !waiting_q[i] && !ending[i] && snoops_done[i] && !rd_need_q[i] &&
           !rd_late_q[i] && !rd_busy_q[i] && !wr_need_q[i] && !aw_busy_q[i] && !w_busy_q[i] &&
-          !b_wait_q[i] && !rsp_need_q[i] && !rsp_busy_q[i] && !fix_q[i] && !entry_busy_q[i] &&
-          !snp_busy_q[i];
+          !b_wait_q[i] && !rsp_need_q[i] && !rsp_held_i[i] && !fix_q[i] && !entry_busy_q[i];
     end
   end
 
@@ -311,9 +307,10 @@ module chc_home_slice_txn
   assign entry_cand = valid_q & ~entry_busy_q & ((wake_q & ~park_q) | fix_q);
   assign entry_load = !entry_valid_q || entry_take_i;
 
-  chc_rr_arb #(
-      .N(Txns)
-  ) u_entry_arb (
+  chc_home_pick #(
+      .N     (Txns),
+      .Groups(PickGroups)
+  ) u_entry_pick (
       .clk_i,
       .rst_ni,
       .req_i      (entry_cand),
@@ -322,6 +319,26 @@ module chc_home_slice_txn
       .grant_idx_o(entry_pick_idx),
       .valid_o    (entry_pick_valid)
   );
+
+  // fields of the picked entry, selected by the one-hot grant
+  always_comb begin
+    logic [$bits(txn_kind_e)-1:0] kind_bits;
+    entry_pick_wake = (entry_grant & wake_q) != '0;
+    entry_pick_discard = (entry_grant & discard_q) != '0;
+    kind_bits = '0;
+    entry_pick_line = '0;
+    entry_pick_dev = '0;
+    entry_pick_tag = '0;
+    entry_pick_fix_mask = '0;
+    for (int unsigned i = 0; i < Txns; i++) begin
+      kind_bits |= entry_grant[i] ? kind_q[i] : '0;
+      entry_pick_line |= entry_grant[i] ? line_q[i] : '0;
+      entry_pick_dev |= entry_grant[i] ? dev_q[i] : '0;
+      entry_pick_tag |= entry_grant[i] ? tag_q[i] : '0;
+      entry_pick_fix_mask |= entry_grant[i] ? fix_mask_q[i] : '0;
+    end
+    entry_pick_kind = txn_kind_e'(kind_bits);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -333,16 +350,16 @@ module chc_home_slice_txn
 
   always_ff @(posedge clk_i) begin
     if (entry_load) begin
-      entry_op_q.src <= wake_q[entry_pick_idx] ? OpWake : OpFix;
+      entry_op_q.src <= entry_pick_wake ? OpWake : OpFix;
       entry_op_q.intake <= '0;
-      entry_op_q.kind <= kind_q[entry_pick_idx];
-      entry_op_q.line <= line_of(line_q[entry_pick_idx], slice_t'(SliceIndex));
-      entry_op_q.set <= set_of(line_q[entry_pick_idx]);
-      entry_op_q.dev <= dev_q[entry_pick_idx];
-      entry_op_q.tag <= tag_q[entry_pick_idx];
+      entry_op_q.kind <= entry_pick_kind;
+      entry_op_q.line <= line_of(entry_pick_line, slice_t'(SliceIndex));
+      entry_op_q.set <= set_of(entry_pick_line);
+      entry_op_q.dev <= entry_pick_dev;
+      entry_op_q.tag <= entry_pick_tag;
       entry_op_q.txn <= entry_pick_idx;
-      entry_op_q.discard <= discard_q[entry_pick_idx];
-      entry_op_q.devices <= fix_mask_q[entry_pick_idx];
+      entry_op_q.discard <= entry_pick_discard;
+      entry_op_q.devices <= entry_pick_fix_mask;
       entry_op_q.region <= '0;
     end
   end
@@ -383,9 +400,7 @@ module chc_home_slice_txn
     w_busy_d = w_busy_q;
     b_wait_d = b_wait_q;
     rsp_need_d = rsp_need_q;
-    rsp_busy_d = rsp_busy_q;
     rsp_err_d = rsp_err_q;
-    snp_busy_d = snp_busy_q;
     kind_d = kind_q;
     rsp_when_d = rsp_when_q;
     rsp_op_d = rsp_op_q;
@@ -417,16 +432,14 @@ module chc_home_slice_txn
           fix_d[i] = 1'b0;
         end
       end
-      // a snoop is outstanding to a device from the grant that sends it
-      if (snp_pick_i && is_idx(snp_pick_idx_i, i)) begin
-        snp_busy_d[i] = 1'b1;
-      end
-      if (snp_sent_i && is_idx(snp_sent_idx_i, i)) begin
-        snp_send_d[i] = snp_send_q[i] & ~snp_sent_mask_i;
-        snp_wait_d[i] = snp_wait_q[i] | snp_sent_mask_i;
-      end
-      if (snp_free_i && is_idx(snp_free_idx_i, i)) begin
-        snp_busy_d[i] = 1'b0;
+      // a snoop moves into its device's lane, and is outstanding from the grant that sends it
+      for (int unsigned d = 0; d < Devices; d++) begin
+        if (snp_pick_i[d][i]) begin
+          snp_send_d[i][d] = 1'b0;
+        end
+        if (snp_sent_i[d][i]) begin
+          snp_wait_d[i][d] = 1'b1;
+        end
       end
       if (srsp_done_i.valid && is_idx(srsp_done_i.idx, i)) begin
         snp_wait_d[i][srsp_done_i.dev] = 1'b0;
@@ -474,20 +487,8 @@ module chc_home_slice_txn
       if (b_done_i && is_idx(b_done_idx_i, i)) begin
         b_wait_d[i] = 1'b0;
       end
-      if ((rsp_pick_i && is_idx(
-              rsp_pick_idx_i, i
-          )) || (host_pick_i && is_idx(
-              host_pick_idx_i, i
-          ))) begin
+      if (rsp_pick_i[i]) begin
         rsp_need_d[i] = 1'b0;
-        rsp_busy_d[i] = 1'b1;
-      end
-      if ((rsp_sent_i && is_idx(
-              rsp_sent_idx_i, i
-          )) || (host_sent_i && is_idx(
-              host_sent_idx_i, i
-          ))) begin
-        rsp_busy_d[i] = 1'b0;
       end
 
       // a late memory read starts once every snoop is answered without data
@@ -533,11 +534,9 @@ module chc_home_slice_txn
         b_wait_d[i] = 1'b0;
         rsp_when_d[i] = init.rsp_when;
         rsp_need_d[i] = init.rsp_when != RspNone;
-        rsp_busy_d[i] = 1'b0;
         rsp_op_d[i] = init.rsp_op;
         grant_d[i] = init.grant;
         rsp_err_d[i] = init.rsp_err;
-        snp_busy_d[i] = 1'b0;
         // a woken waiter keeps its data, its successor and the way it inherited
         if (!valid_q[i]) begin
           data_in_d[i] = 1'b0;
@@ -612,9 +611,7 @@ module chc_home_slice_txn
       w_busy_q <= '0;
       b_wait_q <= '0;
       rsp_need_q <= '0;
-      rsp_busy_q <= '0;
       rsp_err_q <= '0;
-      snp_busy_q <= '0;
       kind_q <= {Txns{TxnRdShared}};
       rsp_when_q <= {Txns{RspNone}};
       rsp_op_q <= {Txns{RspGo}};
@@ -649,9 +646,7 @@ module chc_home_slice_txn
       w_busy_q <= w_busy_d;
       b_wait_q <= b_wait_d;
       rsp_need_q <= rsp_need_d;
-      rsp_busy_q <= rsp_busy_d;
       rsp_err_q <= rsp_err_d;
-      snp_busy_q <= snp_busy_d;
       kind_q <= kind_d;
       rsp_when_q <= rsp_when_d;
       rsp_op_q <= rsp_op_d;
@@ -682,9 +677,10 @@ module chc_home_slice_txn
     for (int unsigned i = 0; i < Txns; i++) begin
       logic reads;
       reads = kind_q[i] inside {TxnRdShared, TxnRdOwn};
-      snp_ready_o[i] = valid_q[i] && !waiting_q[i] && !snp_busy_q[i] &&
-          ((snp_send_q[i] & ~masked_i) != '0);
-      snp_head_o[i] = '{op: snp_op_q[i], mask: snp_send_q[i] & ~masked_i};
+      for (int unsigned d = 0; d < Devices; d++) begin
+        snp_ready_o[d][i] = valid_q[i] && !waiting_q[i] && snp_send_q[i][d] && !masked_i[d];
+      end
+      snp_op_o[i] = snp_op_q[i];
       rd_ready_o[i] = valid_q[i] && rd_need_q[i];
       wr_ready_o[i] = valid_q[i] && !waiting_q[i] && wr_need_q[i] && data_in_q[i] && snoops_done[i];
       rsp_ready_o[i] = valid_q[i] && !waiting_q[i] && rsp_need_q[i] && device_kind[i] &&
@@ -700,6 +696,11 @@ module chc_home_slice_txn
           with_data: reads && (rsp_op_q[i] == RspGo) && !rd_err_q[i]
       };
       rsp_data_o[i] = rsp_head_o[i].with_data;
+      rsp_go_o[i] = rsp_head_o[i].msg.op != RspWbAck;
+      // a GO that only waits for its memory read data, which may go straight into a lane
+      rsp_on_read_o[i] = valid_q[i] && !waiting_q[i] && !discard_q[i] && rsp_need_q[i] &&
+          reads && (rsp_when_q[i] == RspOnData) && (rsp_op_q[i] == RspGo) && snoops_done[i] &&
+          !rd_need_q[i] && !rd_late_q[i] && rd_busy_q[i] && !data_in_q[i] && !rd_err_q[i];
       host_ready_o[i] = valid_q[i] && !waiting_q[i] && rsp_need_q[i] && !device_kind[i] &&
           answer_ready[i];
       host_head_o[i] = '{
@@ -789,14 +790,34 @@ module chc_home_slice_txn
   `CHC_ASSERT(AwDoneExpected, aw_done_i |-> aw_busy_q[aw_done_idx_i])
   `CHC_ASSERT(WDoneExpected, w_done_i |-> w_busy_q[w_done_idx_i])
   `CHC_ASSERT(SrspDoneExpected, srsp_done_i.valid |-> snp_wait_q[srsp_done_i.idx][srsp_done_i.dev])
-  `CHC_ASSERT(RspPickReady, rsp_pick_i |-> rsp_ready_o[rsp_pick_idx_i])
-  `CHC_ASSERT(HostPickReady, host_pick_i |-> host_ready_o[host_pick_idx_i])
+  `CHC_ASSERT(RspPickReady, (rsp_pick_i & ~(rsp_ready_o | host_ready_o | rsp_on_read_o)) == '0)
+  `CHC_ASSERT(AnswerHeldNeedsNone, (rsp_held_i & rsp_need_q) == '0)
+  `CHC_ASSERT(EntryPickOneHot, $onehot0(entry_grant))
   `CHC_ASSERT(ReadPickReady, rd_pick_i |-> rd_ready_o[rd_pick_idx_i])
   `CHC_ASSERT(WritePickReady, wr_pick_i |-> wr_ready_o[wr_pick_idx_i])
-  `CHC_ASSERT(SnoopPickReady, snp_pick_i |-> snp_ready_o[snp_pick_idx_i])
-  `CHC_ASSERT(
-      SnoopSentInRegister,
-      snp_sent_i |-> snp_busy_q[snp_sent_idx_i] && ((snp_sent_mask_i & ~snp_send_q[snp_sent_idx_i]) == '0))
+  for (genvar d = 0; d < Devices; d++) begin : g_check_snoop
+    txn_vec_t wait_of;
+
+    always_comb begin
+      for (int unsigned i = 0; i < Txns; i++) begin
+        wait_of[i] = snp_wait_q[i][d];
+      end
+    end
+
+    `CHC_ASSERT(SnoopPickReady, (snp_pick_i[d] & ~snp_ready_o[d]) == '0)
+    `CHC_ASSERT(SnoopPickOneHot, $onehot0(snp_pick_i[d]))
+    `CHC_ASSERT(SnoopSentHeld, (snp_sent_i[d] & ~snp_held_i) == '0)
+    `CHC_ASSERT(SnoopSentNotWaiting, (snp_sent_i[d] & wait_of) == '0)
+  end
+
+  // a transaction ends with nothing in a lane and no memory response due
+  for (genvar e = 0; e < Ends; e++) begin : g_check_end
+    `CHC_ASSERT(EndNothingOwed,
+                fin_valid_q[e] |-> !rsp_held_i[fin_idx_q[e]] && !snp_held_i[fin_idx_q[e]] &&
+                    !rd_busy_q[fin_idx_q[e]] && !aw_busy_q[fin_idx_q[e]] &&
+                    !w_busy_q[fin_idx_q[e]] && !b_wait_q[fin_idx_q[e]] &&
+                    (snp_wait_q[fin_idx_q[e]] == '0) && !rsp_need_q[fin_idx_q[e]])
+  end
   `CHC_ASSERT(WrittenOnce, s3_written_i |-> valid_q[s3_idx_i] && !data_in_q[s3_idx_i])
   `CHC_ASSERT(ReservedOnlyBackInval, valid_q[TxnReserved] |-> (kind_q[TxnReserved] == TxnBackInval))
   `CHC_ASSERT_KNOWN(ValidKnown, valid_q)
