@@ -152,6 +152,11 @@ def main():
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--root", default=".")
     parser.add_argument(
+        "--times",
+        default=None,
+        help="run times of an earlier list run (name seconds), so that the longest start first",
+    )
+    parser.add_argument(
         "--require-events",
         action="store_true",
         help="fail when an event point is zero over all runs",
@@ -178,12 +183,26 @@ def main():
                 if line:
                     known.add(line)
 
+    # longest first, from the times of an earlier run; a run not in the file counts as long
+    if args.times and os.path.exists(args.times):
+        times = {}
+        with open(args.times) as handle:
+            for line in handle:
+                words = line.split("#", 1)[0].split()
+                if len(words) == 2:
+                    times[words[0]] = float(words[1])
+        runs.sort(
+            key=lambda r: -times.get(f"{r['suite']}.{r['test']}.{r['seed']}", float("inf"))
+        )
+
     passed = failed = known_failed = 0
     events_per_run = {}
+    elapsed_per_run = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, run, args) for run in runs]
         for future in concurrent.futures.as_completed(futures):
             name, ok, reason, elapsed, log_path, measures, events = future.result()
+            elapsed_per_run[name] = elapsed
             if events:
                 events_per_run[name] = events
             for measure in measures:
@@ -199,6 +218,12 @@ def main():
                 failed += 1
                 print(f"FAIL {name} {elapsed:.0f}s: {reason} ({log_path})")
             sys.stdout.flush()
+
+    os.makedirs(args.out, exist_ok=True)
+    with open(os.path.join(args.out, "times.txt"), "w") as handle:
+        handle.write("# written by dv/run_tests.py: wall seconds of each run of the last list run\n")
+        for name in sorted(elapsed_per_run):
+            handle.write(f"{name} {elapsed_per_run[name]:.0f}\n")
 
     missing = report_events(events_per_run, args.require_events)
     print(f"known failures, listed in the README: {known_failed}")

@@ -82,9 +82,28 @@ module chc_home_tb_top;
     assign edat_msg[d] = raw ? raw_if.edat_msg : u_link_if.edat_msg;
     assign srsp_valid[d] = raw ? raw_if.srsp_valid : u_link_if.srsp_valid;
     assign srsp_msg[d] = raw ? raw_if.srsp_msg : u_link_if.srsp_msg;
-    assign rsp_credit[d] = raw ? raw_if.rsp_credit : u_link_if.rsp_credit;
     assign fdat_credit[d] = raw ? raw_if.fdat_credit : u_link_if.fdat_credit;
-    assign snp_credit[d] = raw ? raw_if.snp_credit : u_link_if.snp_credit;
+
+    // RSP and SNP credit returns pass a stage that a test can close for a while
+    tb_home_credit_hold u_rsp_hold (
+        .clk_i   (clk),
+        .active_i(link_active[d] === 1'b1),
+        .hold_i  (ctl_if.hold_rsp[d] === 1'b1),
+        .credit_i(raw ? raw_if.rsp_credit : u_link_if.rsp_credit),
+        .credit_o(rsp_credit[d]),
+        .owed_o  (ctl_if.rsp_owed[d]),
+        .held_o  (ctl_if.rsp_held[d])
+    );
+
+    tb_home_credit_hold u_snp_hold (
+        .clk_i   (clk),
+        .active_i(link_active[d] === 1'b1),
+        .hold_i  (ctl_if.hold_snp[d] === 1'b1),
+        .credit_i(raw ? raw_if.snp_credit : u_link_if.snp_credit),
+        .credit_o(snp_credit[d]),
+        .owed_o  (ctl_if.snp_owed[d]),
+        .held_o  (ctl_if.snp_held[d])
+    );
     assign link_active[d] = raw ? raw_if.link_active : u_link_if.link_active;
 
     // The home registers link_active and drives its outputs from flops, so it can still send in
@@ -376,6 +395,8 @@ module chc_home_tb_top;
     // values take it asynchronously
     ctl_if.rst_n = 1'b1;
     ctl_if.raw_sel = 1'b0;
+    foreach (ctl_if.hold_rsp[d]) ctl_if.hold_rsp[d] = 1'b0;
+    foreach (ctl_if.hold_snp[d]) ctl_if.hold_snp[d] = 1'b0;
     foreach (link_vif[d]) link_vif[d].rst_n = 1'b1;
     raw_if.rst_n = 1'b1;
     #0.5;

@@ -11,5 +11,6 @@
 ../tb/chc_event_monitor.sv
 tb_home_mem_if.sv
 tb_home_ctl_if.sv
+tb_home_credit_hold.sv
 tb_home_pkg.sv
 chc_home_tb_top.sv

@@ -25,4 +25,12 @@ interface tb_home_ctl_if
   // slice events, read from inside the home
   slice_evt_t evt[Slices];
 
+  // RSP and SNP credit returns of each device held back, with the pulses owed and held so far
+  logic hold_rsp[Devices];
+  logic hold_snp[Devices];
+  int unsigned rsp_owed[Devices];
+  int unsigned rsp_held[Devices];
+  int unsigned snp_owed[Devices];
+  int unsigned snp_held[Devices];
+
 endinterface

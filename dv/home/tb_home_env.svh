@@ -160,20 +160,50 @@ class tb_home_env;
     foreach (links.held[d][line]) if (links.held[d][line] == StM) lines.push_back(line);
     foreach (links.evictions[d][tag])
     if (links.evictions[d][tag].op == ReqDirtyEvict) lines.push_back(links.evictions[d][tag].line);
-    foreach (lines[k]) mark_line_lost(lines[k], settle_after);
+    foreach (lines[k]) mark_line_lost(lines[k], settle_after, 1);
   endfunction
 
-  function void mark_line_lost(line_t line, longint settle_after);
+  // A line lost again before it settled gets a new record when renew is set, so that the record
+  // that settles to memory comes after everything the new reset cut off.
+  function void mark_line_lost(line_t line, longint settle_after, bit renew = 0);
     tb_home_lost l;
     if (lost.exists(line)) begin
-      if (lost[line].settle_after < settle_after) lost[line].settle_after = settle_after;
-      return;
+      if (lost[line].settle_after > settle_after) settle_after = lost[line].settle_after;
+      if (!renew || lost[line].record.t_acc == model.now) begin
+        lost[line].settle_after = settle_after;
+        return;
+      end
+      lost[line].record.data = memory.mem.read(line);
     end
     l = new;
     l.record = model.add_write(LostSource, -1, line, '0, '1, model.now);
     model.write_done(l.record, model.now);
     l.settle_after = settle_after;
     lost[line] = l;
+  endfunction
+
+  // Writes that a reset cuts off may or may not have been performed. Each is ended now and its
+  // line treated as lost, so that the line settles to what memory holds. A line that a device
+  // outside the reset (resetting is -1 for all) holds in M has its value there and not in
+  // memory, so its cut writes stay open and any of them may still be read.
+  function void lose_writes(chc_axi_agent a, longint settle_after, int resetting = -1);
+    chc_axi_txn open[$];
+    foreach (a.wr_out[id]) foreach (a.wr_out[id][k]) open.push_back(a.wr_out[id][k]);
+    foreach (a.w_q[k]) open.push_back(a.w_q[k]);
+    foreach (open[k])
+    foreach (open[k].record[n])
+    if (open[k].record[n] != null && open[k].record[n].t_done == Never &&
+        !dirty_elsewhere(open[k].record[n].line, resetting)) begin
+      model.write_done(open[k].record[n], model.now - 1);
+      mark_line_lost(open[k].record[n].line, settle_after, 1);
+    end
+  endfunction
+
+  function bit dirty_elsewhere(line_t line, int resetting);
+    if (resetting < 0) return 0;
+    for (int d = 0; d < Devices; d++)
+    if (d != resetting && links.held[d].exists(line) && links.held[d][line] == StM) return 1;
+    return 0;
   endfunction
 
   // a lost line reads as memory holds it once the home has dealt with the reset
@@ -252,8 +282,10 @@ class tb_home_env;
   task reset_all(int unsigned cycles);
     device_resets++;
     @(negedge ctl.clk_i);
+    foreach (agent[d]) lose_writes(agent[d], model.now + 2000);
+    lose_writes(host, model.now + 2000);
     foreach (links.held[d]) mark_lost(d, model.now + 2000);
-    foreach (model.lines[line]) mark_line_lost(line, model.now + 2000);
+    foreach (model.lines[line]) mark_line_lost(line, model.now + 2000, 1);
     ctl.rst_n = 1'b0;
     foreach (link[d]) link[d].rst_n = 1'b0;
     if (raw_mode) raw.stop();
@@ -267,6 +299,7 @@ class tb_home_env;
   task reset_device(int d, int unsigned cycles);
     device_resets++;
     @(negedge ctl.clk_i);
+    lose_writes(agent[d], model.now + cycles + 2000, d);
     mark_lost(d, model.now + cycles + 2000);
     link[d].rst_n = 1'b0;
     for (int r = 0; r < Regions; r++) model.owners[d][r] = OwnerHome;

@@ -69,6 +69,18 @@ function tb_home_test tb_home_test::create(string name, tb_home_env env);
       tb_home_test_stream s = new(env, 1);
       t = s;
     end
+    "rsp_credits_withheld": begin
+      tb_home_test_rsp_withheld s = new(env);
+      t = s;
+    end
+    "snp_credits_withheld": begin
+      tb_home_test_snp_withheld s = new(env);
+      t = s;
+    end
+    "hr6_reads_outstanding": begin
+      tb_home_test_hr6 s = new(env);
+      t = s;
+    end
     default: begin
       if (name.len() > 5 && name.substr(0, 4) == "rule_") begin
         tb_home_test_rule s = new(env, name.substr(5, name.len() - 1));

@@ -168,6 +168,7 @@ class tb_home_test_hot_set extends tb_home_test;
   endtask
 
   virtual task finish();
+    if (slow_memory) memory_at_speed();
     read_back(lines, 8);
   endtask
 

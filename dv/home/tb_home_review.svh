@@ -135,7 +135,8 @@ class tb_home_test_hr2 extends tb_home_test;
   endtask
 
   virtual task finish();
-    read_back(lines);
+    memory_at_speed();
+    read_back(lines, 8);
   endtask
 
   virtual function void check();
@@ -371,4 +372,165 @@ class tb_home_test_hr5 extends tb_home_test;
     env.wait_ready();
     foreach (lines[k]) env.fetch_line(target, lines[k]);
   endtask
+endclass
+
+// a device's link falls while reads of its requests are open at slow memory; the other devices
+// and the host then fill the slice's table, and the device asks for the same lines again on the
+// same ids, while those reads are still out. The memory model flags a read on an index whose
+// read is still open, and the scoreboard any data that reaches the wrong request.
+class tb_home_test_hr6 extends tb_home_test;
+  localparam int unsigned Discarded = 40;
+
+  int unsigned rounds = 2;
+  line_t all_lines[$];
+  longint unsigned open_at_fall;
+  longint unsigned table_full_while_open;
+  longint unsigned reads_while_open;
+  longint unsigned asked_again_while_open;
+
+  function new(tb_home_env env);
+    super.new(env);
+    void'($value$plusargs("ROUNDS=%d", rounds));
+  endfunction
+
+  virtual function void configure();
+    env.cfg.mem_latency = 800;
+    env.cfg.mem_jitter = 200;
+  endfunction
+
+  function bit read_open(int s, int id, line_t line);
+    if (!env.memory.open_reads[s].exists(id)) return 0;
+    foreach (env.memory.open_reads[s][id][k]) if (env.memory.open_reads[s][id][k] == line) return 1;
+    return 0;
+  endfunction
+
+  function int unsigned count_open(int s, bit lines[line_t]);
+    int unsigned count = 0;
+    foreach (env.memory.open_reads[s][id])
+    foreach (env.memory.open_reads[s][id][k])
+    if (lines.exists(env.memory.open_reads[s][id][k])) count++;
+    return count;
+  endfunction
+
+  function bit asking(int d, line_t line);
+    foreach (env.links.requests[d][t]) if (env.links.requests[d][t].line == line) return 1;
+    return 0;
+  endfunction
+
+  // every other device and the host read and write new lines of the slice, more than its
+  // table holds
+  task flood(int fallen, int s);
+    fork
+      begin
+        for (int d = 0; d < Devices; d++) begin
+          automatic int dev = d;
+          if (dev != fallen)
+            fork
+              begin
+                for (int k = 0; k < Trackers; k++) begin
+                  chc_axi_txn t = env.line_txn(k % 4 == 3, fresh_line(s));
+                  if (t.write) env.random_data(t, 1);
+                  all_lines.push_back(t.beat_line(0));
+                  env.agent[dev].submit(t);
+                end
+                env.agent[dev].wait_idle();
+              end
+            join_none
+        end
+        for (int k = 0; k < HostReads; k++) begin
+          chc_axi_txn t = env.line_txn(0, fresh_line(s));
+          all_lines.push_back(t.beat_line(0));
+          env.host_submit(t);
+        end
+        wait fork;
+        env.host.wait_idle();
+      end
+    join
+  endtask
+
+  // the discarded reads until the last has its data, with memory holding every read response
+  // until the device has asked for a quarter of the lines again
+  task watch(int fallen, int s, line_t discarded[int], longint unsigned reads_at_fall);
+    bit again[line_t];
+    longint fall = env.model.now;
+    env.memory.hold_r_until = env.memory.now + 1000000;
+    while (discarded.size() != 0) begin
+      int gone[$];
+      @(posedge env.ctl.clk_i);
+      if (env.ctl.evt[s].table_full === 1'b1) table_full_while_open++;
+      foreach (discarded[id]) begin
+        if (!read_open(s, id, discarded[id])) gone.push_back(id);
+        else if (!again.exists(discarded[id]) && asking(fallen, discarded[id])) again[discarded[id]] = 1;
+      end
+      foreach (gone[k]) discarded.delete(gone[k]);
+      if (env.memory.hold_r_until > env.memory.now &&
+          (again.size() >= Discarded / 4 || env.model.now - fall > 10000))
+        env.memory.hold_r_until = 0;
+    end
+    env.memory.hold_r_until = 0;
+    asked_again_while_open += again.size();
+    reads_while_open += env.memory.reads[s] - reads_at_fall;
+    $display("hr6: device %0d fell in cycle %0d, its last discarded read of slice %0d answered in cycle %0d, %0d lines asked again before",
+             fallen, fall, s, env.model.now, again.size());
+  endtask
+
+  task round();
+    int fallen = $urandom_range(Devices - 1);
+    int s = $urandom_range(Slices - 1);
+    bit asked[line_t];
+    line_t lines[$];
+    line_t discarded[int];
+    longint start;
+    for (int k = 0; k < Discarded; k++) begin
+      line_t line = fresh_line(s);
+      lines.push_back(line);
+      all_lines.push_back(line);
+      asked[line] = 1;
+    end
+    foreach (lines[k]) env.agent[fallen].submit(env.line_txn(0, lines[k], k));
+
+    // most of them at memory, then the fall
+    start = env.model.now;
+    while (count_open(s, asked) < Discarded * 3 / 4 && env.model.now - start < 5000) env.wait_cycles(1);
+    foreach (env.memory.open_reads[s][id])
+    foreach (env.memory.open_reads[s][id][k])
+    if (asked.exists(env.memory.open_reads[s][id][k])) discarded[id] = env.memory.open_reads[s][id][k];
+    open_at_fall += discarded.size();
+    fork
+      begin
+        env.reset_device(fallen, 100);
+        foreach (lines[k]) env.agent[fallen].submit(env.line_txn(0, lines[k], k));
+        env.agent[fallen].wait_idle();
+      end
+      begin
+        while (env.link[fallen].link_active === 1'b1) env.wait_cycles(1);
+        flood(fallen, s);
+      end
+      watch(fallen, s, discarded, env.memory.reads[s]);
+    join
+    env.wait_ready();
+  endtask
+
+  virtual task body();
+    for (int unsigned n = 0; n < rounds; n++) round();
+  endtask
+
+  virtual task finish();
+    memory_at_speed();
+    read_back(all_lines, 16);
+  endtask
+
+  virtual function void check();
+    $display("COUNT hr6_reads_open_at_fall %0d", open_at_fall);
+    $display("COUNT hr6_table_full_while_open %0d", table_full_while_open);
+    $display("COUNT hr6_slice_reads_while_open %0d", reads_while_open);
+    $display("COUNT hr6_asked_again_while_open %0d", asked_again_while_open);
+    expect_at_least("reads of the fallen device open at memory at its fall", open_at_fall,
+                    rounds * Discarded / 2);
+    expect_at_least("table-full events while discarded reads were open", table_full_while_open, 1);
+    expect_at_least("reads of the slice issued while discarded reads were open", reads_while_open,
+                    rounds * Trackers);
+    expect_at_least("lines asked for again while their discarded read was open",
+                    asked_again_while_open, rounds);
+  endfunction
 endclass

@@ -76,6 +76,13 @@ virtual class tb_home_test;
     if (err && !env.host_refused(line)) fail($sformatf("host read of line %h failed", line));
   endtask
 
+  // memory at its default speed again, for a read-back whose latency the test is not about
+  function void memory_at_speed();
+    tb_home_cfg defaults = new();
+    env.cfg.mem_latency = defaults.mem_latency;
+    env.cfg.mem_jitter = defaults.mem_jitter;
+  endfunction
+
   // lines that a test left behind are read once more by the host, so that lost data shows
   task read_back(line_t lines[$], int unsigned threads = 4);
     fork

@@ -18,6 +18,7 @@ class hport_tracker;
   bit go_err;
   grant_e grant;
   data_t data;
+  bit must_drop;
 endclass
 
 class hport_table_entry;
@@ -41,6 +42,7 @@ class hport_snoop;
   longint due;
   longint t_answer = -1;
   bit answered;
+  bit overdraw;
 endclass
 
 class hport_message;
@@ -51,6 +53,7 @@ class hport_message;
   hport_tracker trk;
   hport_table_entry wbt;
   longint not_before;
+  bit overdraw;
 endclass
 
 // one device at the message level, with its own lines, trackers and table entries
@@ -81,6 +84,14 @@ class hport_dev;
   longint srsp_sent;
   longint t_first_credit = -1;
   longint t_first_req = -1;
+
+  // messages sent with no credit of their channel left
+  longint req_overdrawn;
+  longint srsp_overdrawn;
+  longint t_overdraw = -1;
+  bit overdraw_srsp;
+  bit overdraw_raced;
+  int overdraw_sends;
 
   // credits the home holds toward this device
   int home_rsp;
@@ -144,6 +155,12 @@ class hport_dev;
     srsp_sent = 0;
     t_first_credit = -1;
     t_first_req = -1;
+    req_overdrawn = 0;
+    srsp_overdrawn = 0;
+    t_overdraw = -1;
+    overdraw_srsp = 0;
+    overdraw_raced = 0;
+    overdraw_sends = 0;
     home_rsp = 0;
     home_fdat = 0;
     home_snp = 0;
@@ -290,22 +307,27 @@ class hport_dev;
     return w;
   endfunction
 
-  function void raw(bit req_valid, req_msg_t req, bit edat_valid, dat_msg_t edat, int delay = 0);
+  // an overdrawn message waits until its channel has no credit left and then goes without one
+  function void raw(bit req_valid, req_msg_t req, bit edat_valid, dat_msg_t edat, int delay = 0,
+                    bit overdraw = 0, bit front = 0);
     hport_message m = new();
     m.req_valid = req_valid;
     m.req = req;
     m.edat_valid = edat_valid;
     m.edat = edat;
     m.not_before = env.cycle + delay;
-    out_q.push_back(m);
+    m.overdraw = overdraw;
+    if (front) out_q.push_front(m);
+    else out_q.push_back(m);
   endfunction
 
-  function void raw_srsp(srsp_msg_t msg);
+  function void raw_srsp(srsp_msg_t msg, bit overdraw = 0);
     hport_snoop s = new();
     s.dev = dev;
     s.raw = 1;
     s.rsp = msg;
     s.due = env.cycle;
+    s.overdraw = overdraw;
     srsp_q.push_back(s);
   endfunction
 
@@ -349,7 +371,7 @@ class hport_dev;
 
   function bit quiet();
     if (out_q.size() != 0 || srsp_q.size() != 0 || region_open != 0) return 0;
-    foreach (trk[i]) if (trk[i] != null) return 0;
+    foreach (trk[i]) if (trk[i] != null && !trk[i].must_drop) return 0;
     foreach (wbt[i]) if (wbt[i] != null) return 0;
     return 1;
   endfunction
@@ -371,21 +393,43 @@ class hport_dev;
     vif.link_active = active;
     if (!active) return;
 
+    // messages behind a waiting overdrawn message go on, to spend the credits it waits for
     if (out_q.size() != 0 && out_q[0].not_before <= cycle) begin
+      int pick = 0;
       hport_message m = out_q[0];
-      if ((!m.req_valid || req_credits > 0) && (!m.edat_valid || edat_credits > 0)) begin
-        void'(out_q.pop_front());
+      bit go;
+      if (m.overdraw) begin
+        go = (!m.req_valid || req_credits == 0) && (!m.edat_valid || edat_credits == 0);
+        if (!go && out_q.size() > 1 && !out_q[1].overdraw && out_q[1].not_before <= cycle) begin
+          pick = 1;
+          m = out_q[1];
+        end
+      end
+      if (!m.overdraw)
+        go = (!m.req_valid || req_credits > 0) && (!m.edat_valid || edat_credits > 0);
+      if (go) begin
+        out_q.delete(pick);
+        if (m.overdraw) begin
+          t_overdraw = cycle;
+          overdraw_srsp = 0;
+          overdraw_sends++;
+        end
         if (m.req_valid) begin
           vif.req_valid = 1'b1;
           vif.req_msg   = m.req;
-          req_credits--;
-          req_sent++;
+          if (m.overdraw) req_overdrawn++;
+          else begin
+            req_credits--;
+            req_sent++;
+          end
         end
         if (m.edat_valid) begin
           vif.edat_valid = 1'b1;
           vif.edat_msg   = m.edat;
-          edat_credits--;
-          edat_sent++;
+          if (!m.overdraw) begin
+            edat_credits--;
+            edat_sent++;
+          end
         end
         if (m.trk != null) m.trk.t_sent = cycle;
         if (m.wbt != null) m.wbt.t_sent = cycle;
@@ -401,22 +445,34 @@ class hport_dev;
       end
     end
 
-    if (srsp_credits > 0) begin
-      foreach (srsp_q[i]) begin
-        hport_snoop s = srsp_q[i];
-        if (s.due > cycle || (!s.raw && (hold_all || hold_line.exists(s.msg.addr)))) continue;
-        vif.srsp_valid = 1'b1;
-        vif.srsp_msg   = s.rsp;
+    foreach (srsp_q[i]) begin
+      hport_snoop s = srsp_q[i];
+      if (s.due > cycle || (!s.raw && (hold_all || hold_line.exists(s.msg.addr)))) continue;
+      if (s.overdraw ? srsp_credits != 0 : srsp_credits == 0) continue;
+      vif.srsp_valid = 1'b1;
+      vif.srsp_msg   = s.rsp;
+      if (s.overdraw) begin
+        srsp_overdrawn++;
+        t_overdraw = cycle;
+        overdraw_srsp = 1;
+        overdraw_sends++;
+      end else begin
         srsp_credits--;
         srsp_sent++;
-        s.answered = 1;
-        s.t_answer = cycle;
-        if (!s.raw) snp_owed.push_back(cycle);
-        srsp_q.delete(i);
-        env.trace($sformatf(
-                  "dev %0d SRSP op %0d data %0d tag %h", dev, s.rsp.op, s.rsp.has_data, s.rsp.tag));
-        break;
       end
+      s.answered = 1;
+      s.t_answer = cycle;
+      if (!s.raw) snp_owed.push_back(cycle);
+      srsp_q.delete(i);
+      env.trace($sformatf(
+                "dev %0d SRSP op %0d data %0d tag %h%s",
+                dev,
+                s.rsp.op,
+                s.rsp.has_data,
+                s.rsp.tag,
+                s.overdraw ? " without a credit" : ""
+                ));
+      break;
     end
 
     if (!withhold_rsp && rsp_owed.size() != 0 && rsp_owed[0] <= cycle) begin
@@ -470,6 +526,17 @@ class hport_dev;
         t_first_credit = cycle;
         env.on_first_credit(dev, cycle);
       end
+    end
+    // a credit pulse in the cycle of an overdrawn message or the next one may count as given before
+    // it, so the message may be legal for the home; a REQ is then counted as sent with that credit
+    if (t_overdraw >= 0 && (cycle == t_overdraw || cycle == t_overdraw + 1) && !overdraw_raced) begin
+      if (!overdraw_srsp && vif.req_credit) begin
+        overdraw_raced = 1;
+        req_overdrawn--;
+        req_sent++;
+        req_credits--;
+      end
+      if (overdraw_srsp && vif.srsp_credit) overdraw_raced = 1;
     end
     if (vif.req_credit) begin
       if (t_first_req < 0) t_first_req = cycle;
@@ -535,6 +602,9 @@ class hport_dev;
                 ));
           return fdat_valid && fdat.tag == msg.tag;
         end
+        if (t.must_drop)
+          error($sformatf(
+                "%s for tag %0d, whose request the home had to drop", msg.op.name(), msg.tag));
         trk[msg.tag] = null;
         t.done = 1;
         t.t_done = cycle;

@@ -47,6 +47,10 @@ class hport_mem;
   bit hold_region[region_addr_t];
   bit hold_all;
 
+  // per-port AR handshake: blocked, or ready in every cycle
+  bit ar_block[Slices];
+  bit ar_always[Slices];
+
   // handshake stability
   bit ar_held[Slices];
   bit aw_held[Slices];
@@ -134,6 +138,12 @@ class hport_mem;
     return n;
   endfunction
 
+  function hport_mem_op first_read(line_t line, longint since);
+    foreach (log[i])
+    if (!log[i].write && log[i].line == line && log[i].t_addr >= since) return log[i];
+    return null;
+  endfunction
+
   function int count_all(longint since);
     int n = 0;
     foreach (log[i]) if (log[i].t_addr >= since) n++;
@@ -185,7 +195,7 @@ class hport_mem;
 
       vif.aw_ready[s] = pct(cfg.mem_ready_pct);
       vif.w_ready[s]  = pct(cfg.mem_ready_pct);
-      vif.ar_ready[s] = pct(cfg.mem_ready_pct);
+      vif.ar_ready[s] = !ar_block[s] && (ar_always[s] || pct(cfg.mem_ready_pct));
 
       // any due read, so reads pass writes
       if (r_cur[s] == null) begin

@@ -167,7 +167,7 @@ class hport_model;
   function void record_error(int unsigned cause, int dev, addr_t addr);
     int unsigned index;
     int unsigned first_dev;
-    if (cause <= CauseReqHeld) index = dev;
+    if (cause <= CauseReqHeld || cause == CauseCreditOverflow) index = dev;
     else if (cause == CauseMemRead) index = HdrErrMemRead;
     else if (cause == CauseMemWrite) index = HdrErrMemWrite;
     else index = HdrErrRegion;

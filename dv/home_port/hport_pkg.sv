@@ -30,6 +30,7 @@ package hport_pkg;
   `include "hport_test_filter.svh"
   `include "hport_test_region.svh"
   `include "hport_test_reset.svh"
+  `include "hport_test_lanes.svh"
   `include "hport_tests.svh"
 
 endpackage

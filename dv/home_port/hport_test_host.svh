@@ -8,6 +8,7 @@ class hport_test_host extends hport_test;
     found = 1;
     case (name)
       "port_every_slverr": every_slverr();
+      "host_read_fairness": read_fairness();
       default: found = 0;
     endcase
   endtask
@@ -334,6 +335,117 @@ class hport_test_host extends hport_test;
              env.host.max_reads_open,
              env.host.max_writes_open
              ));
+  endtask
+
+  // one read of slice 3 inside bursts of reads of slices 0 to 2
+
+  // memory AR of the read's line, or -1
+  function longint issued_at(hport_host_op op);
+    hport_mem_op issued;
+    if (op.t_addr < 0) return -1;
+    issued = env.mem.first_read(op.line(), op.t_addr);
+    return issued == null ? -1 : issued.t_addr;
+  endfunction
+
+  // Bound of the loaded wait. The read head loader is round robin over the four slices, so a read
+  // waiting for its load is passed only by slices that lie between the last loaded slice and its
+  // own, one load per cycle. The three loads of the microarchitecture include the case in which
+  // the waiting slice was itself the last one loaded. Here slices 0 to 2 are always loaded after
+  // the previous read of slice 3, so at most two loads go ahead of it, and nothing after the load
+  // is shared with them. A loader that puts slice 3 last lets three loads pass whenever slices 0
+  // to 2 come free in three cycles in a row, which the bursts bring about.
+  localparam int LoadsAhead = 2;
+
+  task read_fairness();
+    localparam int Samples = 24;
+    hport_host_op targets[$];
+    hport_host_op stream[$];
+    hport_host_op ops[$];
+    longint stream_load[$];
+    int unloaded = 0;
+    int worst = 0;
+    int crowded_total = 0;
+    int waits[int];
+    bring_up();
+    foreach (env.mem.ar_always[s]) env.mem.ar_always[s] = 1;
+
+    // unloaded path of slice 3
+    for (int i = 0; i < 4; i++) begin
+      hport_host_op op = pool_read(host_line(3), axi_id_t'(AxiIds - 1));
+      ops = '{op};
+      wait_ops(ops, "unloaded read of slice 3");
+      if (issued_at(op) < 0) error("unloaded read of slice 3 did not reach its memory port");
+      else if (int'(issued_at(op) - op.t_addr) > unloaded)
+        unloaded = int'(issued_at(op) - op.t_addr);
+    end
+
+    // bursts of 31 reads, one AR per cycle, against one read per slice every four cycles at best
+    for (int k = 0; k < Samples; k++) begin
+      int ahead = $urandom_range(HostReads - 3, 16);
+      while (!env.host.idle()) cycles(1);
+      cycles($urandom_range(6, 2));
+      for (int i = 0; i < HostReads - 1; i++) begin
+        if (i == ahead) targets.push_back(pool_read(host_line(3), axi_id_t'(AxiIds - 1)));
+        stream.push_back(pool_read(host_line((i + k) % 3), axi_id_t'($urandom_range(AxiIds - 2, 0))
+                         ));
+      end
+    end
+    ops = targets;
+    foreach (stream[i]) ops.push_back(stream[i]);
+    wait_ops(ops, "bursts of reads");
+
+    // Place each load the unloaded load-to-AR time before the memory AR. That time does not
+    // grow here, because each slice pipeline holds one host read and every memory AR is ready.
+    foreach (stream[i]) begin
+      longint issued = issued_at(stream[i]);
+      if (issued < 0)
+        error($sformatf("read of line %h never reached its memory port", stream[i].line()));
+      stream_load.push_back(issued < 0 ? -1 : issued - (unloaded - 1));
+    end
+
+    foreach (targets[k]) begin
+      longint issued = issued_at(targets[k]);
+      int loaded;
+      if (issued < 0) begin
+        error("a read of slice 3 inside a burst never reached its memory port");
+        continue;
+      end
+      loaded = int'(issued - targets[k].t_addr);
+
+      // cycles of the wait in which each of slices 0 to 2 had a read accepted and not loaded
+      for (longint c = targets[k].t_addr + 1; c <= issued - (unloaded - 1); c++) begin
+        bit [2:0] queued = '0;
+        foreach (stream[i])
+        if (stream[i].t_addr < c && stream_load[i] > c) queued[line_slice(stream[i].line())] = 1'b1;
+        if (&queued) crowded_total++;
+      end
+      if (!waits.exists(loaded)) waits[loaded] = 0;
+      waits[loaded]++;
+      if (loaded > worst) worst = loaded;
+      if (loaded > unloaded + LoadsAhead)
+        error($sformatf(
+              "read of slice 3 accepted in cycle %0d reached memory after %0d cycles, unloaded %0d, bound %0d",
+              targets[k].t_addr,
+              loaded,
+              unloaded,
+              unloaded + LoadsAhead
+              ));
+    end
+
+    begin
+      string spread = "";
+      foreach (waits[w]) spread = {spread, $sformatf(" %0d:%0d", w, waits[w])};
+      $display(
+          "MEASURE host_read_fairness slice 3 AR to memory AR: unloaded %0d, loaded worst %0d of %0d reads (bound %0d), loaded waits%s; slices 0 to 2 all had reads waiting for their load in %0d cycles of those waits",
+          unloaded, worst, targets.size(), unloaded + LoadsAhead, spread, crowded_total);
+    end
+    if (crowded_total < Samples)
+      error($sformatf(
+            "slices 0 to 2 all had reads waiting for their load in only %0d cycles of %0d waits",
+            crowded_total,
+            Samples
+            ));
+    env.finish_checks();
   endtask
 
 endclass

@@ -14,6 +14,7 @@ class hport_test_link extends hport_test;
       "port_unexpected_rdshared_held": rdshared_held();
       "port_unexpected_rdown_exclusive": rdown_exclusive();
       "port_credits": credits();
+      "credit_overflow": credit_overflow();
       default: found = 0;
     endcase
   endtask
@@ -451,6 +452,315 @@ class hport_test_link extends hport_test;
     join_forks(120000);
     env.note($sformatf(
              "full table: %0d of %0d requests waited with their credits", held_credits, sent));
+  endtask
+
+  // messages beyond the credits
+
+  task wait_for(string what, int limit, ref bit done);
+    int waited = 0;
+    while (!done) begin
+      cycles(1);
+      if (++waited == limit) begin
+        error($sformatf("%s: not seen within %0d cycles", what, limit));
+        return;
+      end
+    end
+  endtask
+
+  task expect_overflow(int d, addr_t addr, string what);
+    if (devs[d].overdraw_raced)
+      error(
+          $sformatf(
+          "%s: a credit pulse came in its cycle or the next, so it was not beyond the credits", what
+          ));
+    model.record_error(CauseCreditOverflow, d, addr);
+    cycles(20);
+    expect_value(RegErrStatus, model.err_status, $sformatf("ERR_STATUS after %s", what));
+    expect_value(RegErrFirst, model.err_first, $sformatf("ERR_FIRST after %s", what));
+    expect_value(RegIrqStatus, model.irq_status, $sformatf("IRQ_STATUS after %s", what));
+    expect_value(RegErrAddrLo, model.err_addr[31:0], $sformatf("ERR_ADDR_LO after %s", what));
+    expect_value(RegErrAddrHi, {16'b0, model.err_addr[47:32]}, $sformatf(
+                 "ERR_ADDR_HI after %s", what));
+  endtask
+
+  // +OVERFLOW=REQ, SRSP or REQ_STREAM runs one case alone
+  task credit_overflow();
+    string which = "BOTH";
+    void'($value$plusargs("OVERFLOW=%s", which));
+    bring_up();
+    if (which == "REQ_STREAM") begin
+      req_stream_overflow();
+    end else begin
+      if (which != "SRSP") req_overflow();
+      if (which == "BOTH") clear_errors();
+      if (which != "REQ") srsp_overflow();
+    end
+    foreach (devs[d]) usable(d);
+    env.finish_checks();
+  endtask
+
+  // slice 0 holds 16 requests of device 0 behind one that cannot be placed, so its REQ buffer is
+  // full when the extra REQ arrives
+  task req_overflow();
+    int unsigned set = $urandom_range(cfg.sf_sets - 1, 0);
+    line_t extra = host_line(1);
+    hport_tracker dropped = new();
+    int tag;
+    int waited;
+    longint start;
+    longint legal_sent;
+
+    // every way of one set of slice 0 locked by reads that memory holds back
+    env.mem.ar_block[0] = 1;
+    for (int i = 0; i < int'(SfWays); i++) begin
+      automatic line_t line = aimed_line(0, set);
+      open_forks++;
+      fork
+        begin
+          hport_tracker t;
+          env.dev_req(1, ReqRdShared, line, t);
+          open_forks--;
+        end
+      join_none
+    end
+    for (waited = 0; waited < 1000; waited++) begin
+      cycles(1);
+      if (devs[1].out_q.size() == 0 && devs[1].req_credits == int'(ReqCredits)) break;
+    end
+    if (waited == 1000) error("the requests that lock the set did not all enter the home");
+
+    // a new line of that set cannot be placed, and 15 more requests to slice 0 wait behind it
+    for (int i = 0; i < int'(ReqCredits); i++) begin
+      automatic line_t   line = i == 0 ? aimed_line(0, set) : host_line(0);
+      automatic req_op_e op = i % 2 ? ReqRdShared : ReqRdOwn;
+      open_forks++;
+      fork
+        begin
+          hport_tracker t;
+          env.dev_req(0, op, line, t);
+          open_forks--;
+        end
+      join_none
+    end
+    for (waited = 0; waited < 500; waited++) begin
+      cycles(1);
+      if (devs[0].out_q.size() == 0) break;
+    end
+    cycles(40);
+    if (devs[0].req_credits != 0 || devs[0].out_q.size() != 0)
+      error($sformatf(
+            "device 0 holds %0d REQ credits with %0d requests unsent, so its REQ buffer is not full",
+            devs[0].req_credits,
+            devs[0].out_q.size()
+            ));
+
+    // one REQ beyond the credits, to another slice
+    tag = devs[0].free_trk();
+    dropped.dev = 0;
+    dropped.tag = tag;
+    dropped.line = extra;
+    dropped.must_drop = 1;
+    devs[0].trk[tag] = dropped;
+    start = env.cycle + 1;
+    devs[0].raw(1, req(ReqRdShared, extra, tag), 0, '0, 0, 1);
+    waited = 0;
+    while (devs[0].req_overdrawn == 0 && waited++ < 100) cycles(1);
+    if (devs[0].req_overdrawn != 1) error("the REQ beyond the credits was not sent");
+    dropped.t_sent = devs[0].t_overdraw;
+    expect_overflow(0, hport_addr(extra), "a REQ beyond the credits");
+    env.note($sformatf(
+             "REQ overflow: sent in cycle %0d with %0d requests of device 0 held in the home",
+             devs[0].t_overdraw,
+             ReqCredits
+             ));
+
+    // the buffered requests are all served, and the dropped one returns no credit
+    env.mem.ar_block[0] = 0;
+    join_forks();
+    env.drain();
+    legal_sent = devs[0].req_sent;
+    if (devs[0].req_pulses != ReqCredits + legal_sent)
+      error($sformatf(
+            "device 0 got %0d REQ credit pulses for %0d requests within its credits, expected %0d",
+            devs[0].req_pulses,
+            legal_sent,
+            ReqCredits + legal_sent
+            ));
+    if (env.mem.count(extra, 0, start) != 0) error("the dropped REQ read memory");
+    devs[0].trk[tag] = null;
+    begin
+      hport_tracker t;
+      env.dev_req(2, ReqRdOwn, extra, t);
+    end
+  endtask
+
+  // a stream to one slice, which takes one request of a device every three cycles, runs device 0
+  // out of REQ credits while the home still owes it some for requests already placed
+  task req_stream_overflow();
+    hport_tracker dropped;
+    hport_tracker raced[$];
+    int attempts = 0;
+    int waited;
+    longint start = env.cycle + 1;
+    longint legal_sent;
+
+    // the other devices stream to the same slice, so device 0 gets one intake turn in four and
+    // its credits come further apart than the three cycles of its own intake
+    foreach (devs[d]) begin
+      for (int i = 0; i < (d == 0 ? 40 : 24); i++) begin
+        automatic line_t line = host_line(2);
+        automatic int requester = d;
+        open_forks++;
+        fork
+          begin
+            hport_tracker t;
+            env.dev_req(requester, i % 3 ? ReqRdShared : ReqRdOwn, line, t);
+            open_forks--;
+          end
+        join_none
+      end
+    end
+
+    // an extra REQ that meets a credit pulse in its cycle or the next is legal, is served, and is
+    // tried again
+    do begin
+      int sends = devs[0].overdraw_sends;
+      dropped = new();
+      dropped.dev = 0;
+      dropped.tag = devs[0].free_trk();
+      dropped.line = host_line(1);
+      dropped.op = ReqRdShared;
+      dropped.must_drop = 1;
+      devs[0].trk[dropped.tag] = dropped;
+      devs[0].overdraw_raced = 0;
+      devs[0].raw(1, req(ReqRdShared, dropped.line, dropped.tag), 0, '0, 0, 1, 1);
+      waited = 0;
+      while (devs[0].overdraw_sends == sends && waited++ < 400) cycles(1);
+      if (devs[0].overdraw_sends == sends) break;
+      dropped.t_sent = devs[0].t_overdraw;
+      cycles(2);
+      if (devs[0].overdraw_raced) begin
+        dropped.must_drop = 0;
+        raced.push_back(dropped);
+      end
+    end while (devs[0].overdraw_raced &&
+    ++attempts
+    < 12);
+
+    if (devs[0].req_overdrawn != 1) begin
+      error(
+          $sformatf(
+          "no REQ beyond the credits was sent in the stream, %0d attempts met a pulse", raced.size()
+          ));
+    end else begin
+      env.note($sformatf(
+               "REQ stream overflow: sent in cycle %0d after %0d requests, %0d REQ credits returned by then, %0d earlier attempts met a pulse",
+               devs[0].t_overdraw,
+               devs[0].req_sent,
+               devs[0].req_pulses - ReqCredits,
+               raced.size()
+               ));
+      expect_overflow(0, hport_addr(dropped.line), "a REQ beyond the credits in a stream");
+    end
+    join_forks();
+    waited = 0;
+    foreach (raced[i]) while (!raced[i].done && waited++ < 2000) cycles(1);
+    foreach (raced[i]) begin
+      if (!raced[i].done || raced[i].go_err || raced[i].data != model.value(raced[i].line))
+        error($sformatf(
+              "REQ for line %h sent with the credit of its own cycle was not served", raced[i].line
+              ));
+      model.set_entry(raced[i].line, 4'b0001, 1);
+    end
+    env.drain();
+    legal_sent = devs[0].req_sent;
+    if (devs[0].req_pulses != ReqCredits + legal_sent)
+      error($sformatf(
+            "device 0 got %0d REQ credit pulses for %0d requests within its credits, expected %0d",
+            devs[0].req_pulses,
+            legal_sent,
+            ReqCredits + legal_sent
+            ));
+    if (devs[0].req_overdrawn == 1) begin
+      if (env.mem.count(dropped.line, 0, start) != 0) error("the dropped REQ read memory");
+      devs[0].trk[dropped.tag] = null;
+    end
+  endtask
+
+  // four devices answer snoops of one slice in the same cycles, so device 0 spends its SRSP
+  // credits faster than they return
+  task srsp_overflow();
+    int slice = 2;
+    int lines_per_dev[] = '{16, 5, 5, 5};
+    line_t lines[$];
+    longint legal_sent;
+    int waited;
+    bit ready;
+
+    foreach (devs[d])
+      for (int i = 0; i < lines_per_dev[d]; i++) begin
+        line_t line = host_line(slice);
+        take(d, line, StM);
+        lines.push_back(line);
+      end
+    foreach (devs[d]) devs[d].hold_all = 1;
+
+    // device 0 last, because its snoops beyond its SNP credits wait in the slice
+    for (int pass = 0; pass < 2; pass++) begin
+      int first = pass == 0 ? lines_per_dev[0] : 0;
+      int last = pass == 0 ? lines.size() : lines_per_dev[0];
+      for (int i = first; i < last; i++) begin
+        automatic line_t line = lines[i];
+        open_forks++;
+        fork
+          begin
+            hport_host_op op;
+            env.host_write(line, hport_random_data(), hport_random_strb(), op);
+            open_forks--;
+          end
+        join_none
+      end
+      for (waited = 0; waited < 1000 && pass == 0; waited++) begin
+        cycles(1);
+        ready = 1;
+        for (int d = 1; d < Devices; d++) if (devs[d].srsp_q.size() != lines_per_dev[d]) ready = 0;
+        if (ready) break;
+      end
+    end
+    for (waited = 0; waited < 3000; waited++) begin
+      cycles(1);
+      ready = devs[0].srsp_q.size() == int'(SnpCreditsDefault);
+      for (int d = 1; d < Devices; d++) if (devs[d].srsp_q.size() != lines_per_dev[d]) ready = 0;
+      if (ready) break;
+    end
+    if (!ready) error("the snoops of the SRSP burst did not all arrive");
+
+    devs[0].raw_srsp(
+        '{op: SrspRspI, has_data: 1'b0, tag: snp_tag_of(slice_t'(slice), 7'd126), data: '0}, 1);
+    foreach (devs[d]) devs[d].hold_all = 0;
+    waited = 0;
+    while (devs[0].srsp_overdrawn == 0 && waited++ < 400) cycles(1);
+    cycles(2);
+    if (devs[0].srsp_overdrawn != 1) begin
+      error("device 0 never ran out of SRSP credits, so no SRSP beyond them could be sent");
+    end else begin
+      env.note($sformatf(
+               "SRSP overflow: sent in cycle %0d after %0d answers of device 0",
+               devs[0].t_overdraw,
+               devs[0].srsp_sent
+               ));
+      expect_overflow(0, '0, "an SRSP beyond the credits");
+    end
+    join_forks();
+    env.drain();
+    legal_sent = devs[0].srsp_sent;
+    if (devs[0].srsp_pulses != SrspCredits + legal_sent)
+      error($sformatf(
+            "device 0 got %0d SRSP credit pulses for %0d answers within its credits, expected %0d",
+            devs[0].srsp_pulses,
+            legal_sent,
+            SrspCredits + legal_sent
+            ));
   endtask
 
 endclass

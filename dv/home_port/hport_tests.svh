@@ -8,6 +8,7 @@ class hport_tests;
   hport_test_filter filter;
   hport_test_region region;
   hport_test_reset reset;
+  hport_test_lanes lanes;
 
   function new(hport_flow env);
     this.env = env;
@@ -18,6 +19,7 @@ class hport_tests;
     filter = new(env);
     region = new(env);
     reset = new(env);
+    lanes = new(env);
   endfunction
 
   task run(string name);
@@ -29,6 +31,7 @@ class hport_tests;
     if (!found) filter.run(name, found);
     if (!found) region.run(name, found);
     if (!found) reset.run(name, found);
+    if (!found) lanes.run(name, found);
     if (!found) env.error($sformatf("no test named %s", name));
   endtask
 

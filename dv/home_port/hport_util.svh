@@ -41,6 +41,7 @@ localparam int unsigned CauseReqHeld = 4;
 localparam int unsigned CauseMemRead = 5;
 localparam int unsigned CauseMemWrite = 6;
 localparam int unsigned CauseRegionRefused = 7;
+localparam int unsigned CauseCreditOverflow = 8;
 
 // initial line contents
 function automatic data_t hport_init_data(line_t line);

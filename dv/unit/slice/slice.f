@@ -7,6 +7,7 @@
 ../../../rtl/chc_ram_1r1w.sv
 ../../../rtl/chc_fifo.sv
 ../../../rtl/chc_rr_arb.sv
+../../../rtl/chc_home_pick.sv
 ../../../rtl/chc_plru.sv
 ../../../rtl/chc_home_slice_data.sv
 ../../../rtl/chc_home_slice_decide.sv
@@ -14,6 +15,8 @@
 ../../../rtl/chc_home_slice_intake.sv
 ../../../rtl/chc_home_slice_mem.sv
 ../../../rtl/chc_home_slice_out.sv
+../../../rtl/chc_home_slice_lane.sv
+../../../rtl/chc_home_slice_snp_lane.sv
 ../../../rtl/chc_home_slice_send.sv
 ../../../rtl/chc_home_slice_spare.sv
 ../../../rtl/chc_home_slice_srsp.sv

@@ -136,13 +136,20 @@ class slice_env;
   longint claim_cycle;
   longint claim_quiet_since;
 
-  // offers in progress
-  bit rsp_offer;
-  home_rsp_t rsp_last;
-  data_t rsp_data_last;
-  bit snp_offer;
-  home_snp_t snp_last;
+  // offers in progress, one per lane
+  logic [Devices-1:0] rsp_offer;
+  home_rsp_t rsp_last[Devices];
+  data_t rsp_data_last[Devices];
+  logic [Devices-1:0] snp_offer;
+  snp_msg_t snp_last[Devices];
+  slice_op snp_lane_op[Devices];
   slice_op snp_op;
+
+  // a snoop leaves lane by lane; per transaction index, the operation of the snoop under way,
+  // the lanes that offered it and its entry in the snoop log
+  slice_op snp_open_op[int];
+  logic [Devices-1:0] snp_open_lanes[int];
+  int snp_open_log[int];
   bit host_rsp_offer;
   host_rsp_t host_rsp_last;
 
@@ -377,8 +384,10 @@ class slice_env;
     return any;
   endfunction
 
+  // the lanes seen so far of a snoop, which the plan must name; the lanes still due are
+  // checked as the snoop is granted and answered
   function bit mask_ok(logic [Devices-1:0] planned, logic [Devices-1:0] seen);
-    return ((seen & ~planned) == '0) && (((planned & ~seen) & ~masked_recently()) == '0);
+    return (seen != '0) && ((seen & ~planned) == '0);
   endfunction
 
   function void set_owner(int region, owner_t owner);
@@ -441,8 +450,9 @@ class slice_env;
     presence = holders;
     new_excl = excl;
     req = op.dev;
+    // the slice discards a request of a device whose link fell even when its decision came first
     if (req >= 0) begin
-      op.discard = ctx.masked[req];
+      op.discard = ctx.masked[req] || devices[req].down;
     end
     case (op.kind)
       OpRdShared, OpRdOwn: begin
@@ -1332,32 +1342,35 @@ class slice_env;
     endcase
   endfunction
 
+  // one answer lane per device; a lane of a masked device may drop its offer
   function void observe_rsp();
-    home_rsp_t rsp;
-    rsp = vif.rsp;
-    if (vif.rsp_valid !== 1'b1) begin
-      if (vif.rsp_valid !== 1'b0) begin
-        fail("rsp_valid unknown");
+    for (int d = 0; d < Devices; d++) begin
+      home_rsp_t rsp;
+      rsp = '{dev: dev_t'(d), msg: vif.rsp[d], with_data: vif.rsp_with_data[d]};
+      if (vif.rsp_valid[d] !== 1'b1) begin
+        if (vif.rsp_valid[d] !== 1'b0) begin
+          fail("rsp_valid unknown");
+        end
+        if (rsp_offer[d] && !masked_recently()[d]) begin
+          fail($sformatf("a response to device %0d was withdrawn before its grant", d));
+        end
+        rsp_offer[d] = 1'b0;
+        continue;
       end
-      if (rsp_offer) begin
-        fail("a response was withdrawn before its grant");
-        rsp_offer = 1'b0;
+      if (rsp_offer[d]) begin
+        if (rsp !== rsp_last[d] || (rsp.with_data && vif.rsp_data[d] !== rsp_data_last[d])) begin
+          fail($sformatf("a response to device %0d changed before its grant", d));
+        end
+      end else begin
+        rsp_offer[d] = 1'b1;
+        rsp_last[d] = rsp;
+        rsp_data_last[d] = vif.rsp_data[d];
+        check_rsp_offer(rsp);
       end
-      return;
-    end
-    if (rsp_offer) begin
-      if (rsp !== rsp_last || (rsp.with_data && vif.rsp_data !== rsp_data_last)) begin
-        fail("a response changed before its grant");
+      if (vif.rsp_grant[d]) begin
+        rsp_offer[d] = 1'b0;
+        take_rsp(rsp, vif.rsp_data[d]);
       end
-    end else begin
-      rsp_offer = 1'b1;
-      rsp_last = rsp;
-      rsp_data_last = vif.rsp_data;
-      check_rsp_offer(rsp);
-    end
-    if (vif.rsp_grant) begin
-      rsp_offer = 1'b0;
-      take_rsp(rsp, vif.rsp_data);
     end
   endfunction
 
@@ -1887,7 +1900,7 @@ class slice_env;
     if (evt.back_inval) evt_count[EvBackInval]++;
     if (evt.recall) evt_count[EvRecall]++;
     if (evt.stale) evt_count[EvStale]++;
-    if (evt.go_err) evt_count[EvGoErr]++;
+    evt_count[EvGoErr] += evt.go_err;
     if (evt.back_inval_evict) evt_count[EvBackInvalEvict]++;
     if (evt.chained) evt_count[EvChained]++;
     if (evt.host_probe) evt_count[EvHostProbe]++;
@@ -2007,43 +2020,101 @@ class slice_env;
     end
   endfunction
 
+  // one snoop lane per device. Lanes that start to offer one message in one cycle count as one
+  // snoop, and a lane that offers a message of a snoop already under way joins it.
   function void observe_snoop();
-    home_snp_t snp;
-    snp = vif.snp;
-    if (vif.snp_valid !== 1'b1) begin
-      if (vif.snp_valid !== 1'b0) begin
-        fail("snp_valid unknown");
+    logic [Devices-1:0] fresh;
+    fresh = '0;
+    for (int d = 0; d < Devices; d++) begin
+      if (vif.snp_lane_valid[d] !== 1'b1) begin
+        if (vif.snp_lane_valid[d] !== 1'b0) begin
+          fail("snp_valid unknown");
+        end
+        if (snp_offer[d] && !masked_recently()[d]) begin
+          fail($sformatf("a snoop to device %0d was withdrawn before its grant", d));
+        end
+        snp_offer[d] = 1'b0;
+      end else if (snp_offer[d]) begin
+        if (vif.snp_lane[d] !== snp_last[d]) begin
+          fail($sformatf("a snoop to device %0d changed before its grant", d));
+        end
+      end else begin
+        fresh[d] = 1'b1;
       end
-      if (snp_offer && ((snp_last.mask & ~masked_recently()) != '0)) begin
-        fail("a snoop was withdrawn before every device took it");
-      end
-      snp_offer = 1'b0;
-      return;
-    end
-    if (snp_offer) begin
-      if (snp.msg !== snp_last.msg) begin
-        fail("a snoop changed before every device took it");
-      end
-      if ((snp.mask & ~snp_last.mask) != '0 ||
-          ((snp_last.mask & ~snp.mask) & ~masked_recently()) != '0) begin
-        fail($sformatf("snoop mask went from %b to %b without grants", snp_last.mask, snp.mask));
-      end
-    end else begin
-      new_snoop(snp);
-    end
-    snp_offer = 1'b1;
-    snp_last = snp;
-    if ((snp.mask & masked & ~masked_recently_rose()) != '0) begin
-      fail($sformatf("snoop to masked devices %b", snp.mask & masked));
     end
     for (int d = 0; d < Devices; d++) begin
-      if (vif.snp_grant[d]) begin
-        grant_snoop(d, snp);
-        snp_last.mask[d] = 1'b0;
+      if (fresh[d]) begin
+        logic [Devices-1:0] same;
+        same = '0;
+        for (int e = d; e < Devices; e++) begin
+          if (fresh[e] && vif.snp_lane[e] === vif.snp_lane[d]) begin
+            same[e] = 1'b1;
+          end
+        end
+        fresh &= ~same;
+        lane_snoop(vif.snp_lane[d], same);
+        for (int e = d; e < Devices; e++) begin
+          if (same[e]) begin
+            snp_offer[e] = 1'b1;
+            snp_last[e] = vif.snp_lane[d];
+            snp_lane_op[e] = snp_op;
+          end
+        end
       end
     end
-    if (snp_last.mask == '0) begin
-      snp_offer = 1'b0;
+    for (int d = 0; d < Devices; d++) begin
+      if (snp_offer[d]) begin
+        if (masked[d] && !masked_recently_rose()[d]) begin
+          fail($sformatf("snoop to masked device %0d", d));
+        end
+        if (vif.snp_grant[d]) begin
+          home_snp_t granted;
+          granted.mask = '0;
+          granted.mask[d] = 1'b1;
+          granted.msg = snp_last[d];
+          snp_op = snp_lane_op[d];
+          grant_snoop(d, granted);
+          snp_offer[d] = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  function void lane_snoop(snp_msg_t msg, logic [Devices-1:0] lanes);
+    int txn;
+    slice_op op;
+    txn = snp_tag_txn(msg.tag);
+    if (by_txn.exists(txn) && snp_open_op.exists(txn) && snp_open_op[txn] == by_txn[txn]) begin
+      op = by_txn[txn];
+      snp_op = op;
+      if (msg !== snoop_log[snp_open_log[txn]].msg) begin
+        fail($sformatf("transaction %0d offers %s for %h after %s for %h", txn, msg.op.name(),
+                       msg.addr, snoop_log[snp_open_log[txn]].msg.op.name(),
+                       snoop_log[snp_open_log[txn]].msg.addr));
+        return;
+      end
+      if ((lanes & snp_open_lanes[txn]) != '0) begin
+        fail($sformatf("%s of %s offered twice to devices %b", msg.op.name(), op.describe(),
+                       lanes & snp_open_lanes[txn]));
+      end
+      if ((lanes & ~op.snoop_mask) != '0) begin
+        fail($sformatf("%s of %s to devices %b outside its plan %b", msg.op.name(), op.describe(),
+                       lanes, op.snoop_mask));
+      end
+      snp_open_lanes[txn] |= lanes;
+      snoop_log[snp_open_log[txn]].mask |= lanes;
+      if (trace) begin
+        $display("%0d: %s line %h joined by lanes %b", now, msg.op.name(), msg.addr, lanes);
+      end
+      return;
+    end
+    new_snoop('{mask: lanes, msg: msg});
+    if (snp_op != null) begin
+      // the lanes still due are those of the plan
+      snp_op.snoop_left = snp_op.snoop_mask & ~masked;
+      snp_open_op[txn] = snp_op;
+      snp_open_lanes[txn] = lanes;
+      snp_open_log[txn] = snoop_log.size() - 1;
     end
   endfunction
 
@@ -2592,6 +2663,9 @@ class slice_env;
     claim_open = 1'b0;
     rsp_offer = 1'b0;
     snp_offer = 1'b0;
+    snp_open_op.delete();
+    snp_open_lanes.delete();
+    snp_open_log.delete();
     host_rsp_offer = 1'b0;
     memory.reset();
     for (int r = 0; r < Regions; r++) begin

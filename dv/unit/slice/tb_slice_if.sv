@@ -17,14 +17,22 @@ interface tb_slice_if
   srsp_msg_t [Devices-1:0] srsp;
   logic [Devices-1:0] srsp_ready;
 
-  // responses and snoops toward the links
-  logic rsp_valid;
-  home_rsp_t rsp;
-  data_t rsp_data;
-  logic rsp_grant;
+  // answer lanes toward the links, one per device
+  logic [Devices-1:0] rsp_valid;
+  rsp_msg_t [Devices-1:0] rsp;
+  logic [Devices-1:0] rsp_with_data;
+  data_t [Devices-1:0] rsp_data;
+  logic [Devices-1:0] rsp_grant;
+
+  // snoop lanes, one per device
+  logic [Devices-1:0] snp_lane_valid;
+  snp_msg_t [Devices-1:0] snp_lane;
+  logic [Devices-1:0] snp_grant;
+
+  // the snoop lanes at a glance for directed tests: the devices with a snoop on offer and the
+  // message of the lowest such lane
   logic snp_valid;
   home_snp_t snp;
-  logic [Devices-1:0] snp_grant;
 
   // a device whose link is down, whose buffered requests the link drops
   logic [Devices-1:0] link_down;
@@ -76,9 +84,20 @@ interface tb_slice_if
   slice_evt_t evt;
   home_err_t err;
 
-  // the links grant in the offer's own cycle, with the credits the message needs
-  assign rsp_grant = rsp_valid && rsp_allow[rsp.dev] && (!rsp.with_data || fdat_allow[rsp.dev]);
-  assign snp_grant = snp_valid ? (snp.mask & snp_allow) : '0;
+  // each link grants its lane in the offer's own cycle, with the credits the message needs
+  assign rsp_grant = rsp_valid & rsp_allow & (~rsp_with_data | fdat_allow);
+  assign snp_grant = snp_lane_valid & snp_allow;
+
+  always_comb begin
+    snp_valid = snp_lane_valid != '0;
+    snp.mask = snp_lane_valid;
+    snp.msg = '0;
+    for (int d = Devices - 1; d >= 0; d--) begin
+      if (snp_lane_valid[d]) begin
+        snp.msg = snp_lane[d];
+      end
+    end
+  end
 
   // owner lookup from flops, the home for lines outside the window
   assign owner = line_in_window(owner_line, hbm_base) ? owner_table[line_region(owner_line)] :

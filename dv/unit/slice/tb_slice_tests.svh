@@ -188,6 +188,14 @@ class slice_test extends slice_env;
       "masked_requester": test_masked_requester();
       "init_reset": test_init_reset();
       "hot_set": test_hot_set();
+      // intake share and stale evictions
+      "walk_share": test_walk_share();
+      "stale_link_fall": test_stale_link_fall();
+      // model counterexamples
+      "model_go_err_presence": test_model_go_err_presence();
+      "model_stale_sharer_evict": test_model_stale_sharer_evict();
+      "model_rdown_owner_data": test_model_rdown_owner_data();
+      "model_snoop_data_wins": test_model_snoop_data_wins();
       default: fail($sformatf("unknown test %s", name));
     endcase
     finish_test();
@@ -1305,5 +1313,8 @@ class slice_test extends slice_env;
       fail($sformatf("%0d chained waiters in %0d cycles, fewer than one per 500", chained, cycles));
     end
   endtask
+
+  `include "tb_slice_tests_intake.svh"
+  `include "tb_slice_tests_model.svh"
 
 endclass
