@@ -364,8 +364,12 @@ device, the transaction ahead of it on its line, and a free entry. A device answ
 bounded time, because inside the device a snoop waits only on a fill whose GO and data the home has
 already sent, or on a victim register. A device whose link is down counts as having answered. Memory
 answers without condition. A device returns RSP and FDAT credits when it applies the message, and
-SNP credits when it answers. The requests on one line wait in arrival order behind a transaction
-that itself waits only on the items above. Entries are held only by transactions that progress, and
+SNP credits when it answers. Each slice sends to each device through an answer lane and a snoop
+lane of that device alone, so a message that waits for a credit holds back only messages to the
+same device, which need the same credit. The link grants a GO only when both its RSP and FDAT
+credits are there, so a grant never holds one credit while it waits for the other, and GOs pass a
+waiting WbAck at most three times, so no answer waits forever behind the others. The requests on
+one line wait in arrival order behind a transaction that itself waits only on the items above. Entries are held only by transactions that progress, and
 a back-invalidation always gets an entry, because one entry per slice is kept for it even when
 waiters fill the table. No transaction waits for a REQ or EDAT message to arrive, so credits held
 back under rule 7 never stop one. The host port reserves read return space when it accepts a read,
@@ -567,8 +571,8 @@ one run checks both. The behavioral home keeps a directory of one line and a hos
 caches the line. The filter home has two lines of one region that share one filter way, so a
 request for one line back-invalidates the other. It writes the final filter state when it takes
 a request and locks each line for one transaction at a time. Its host port reads with SnpProbe
-to an exclusive holder and writes after SnpInv to every holder. The run took 1,850,204 states.
-Beyond what the device's model leaves out, it leaves out the following:
+to an exclusive holder and writes after SnpInv to every holder. Beyond what the device's model
+leaves out, it leaves out the following:
 
 * With the behavioral home, the host agent's probe read, and flips of a device to a region that
   another instance owns.
@@ -579,25 +583,62 @@ Beyond what the device's model leaves out, it leaves out the following:
 * Arrival order at the filter home. Waiting requests are taken in any order.
 
 The slice model holds one slice cycle by cycle from S0 to S2, with two instances, one filter set
-of two ways, two transactions, the reserved back-invalidation entry and three lines that map to
-the set. It has the intake priority, the S1 search and locked-way mask that skip a transaction
-ending in that cycle, the same-set hold, chaining behind the youngest transaction, back-
-invalidation, a transaction that ends only when its snoops, its message and its memory responses
-are done, one claim walk and one falling link with presence masked and pending snoops answered
-RspI. The run took 1,521,256 states. It leaves out the following:
+of two ways, three lines that map to the set, and two ordinary transaction entries beside the
+reserved one. As in the slice, a back-invalidation takes a free ordinary entry when there is one
+and the reserved entry only when none is left, and nothing else takes the reserved entry. An
+operation that reaches S2 after a back-invalidation has taken the last free entry is not placed
+and waits until a transaction ends. The model has the intake priority, the S1 search and
+locked-way mask that skip a transaction ending in that cycle, the same-set hold, chaining behind
+the youngest transaction, back-invalidation, a transaction that ends only when its snoops, its
+message and its memory responses are done, one claim walk and one falling link with presence
+masked and pending snoops answered RspI. A request refused for the claimed region leaves the
+filter as it was. The model leaves out the following:
 
 * The filter RAM and its bypass, and the S2 correction of the search (the hold makes it
   unreachable with one set, which the model asserts).
 * Other slices, link arbitration and credits, the host port, memory errors and region messages.
 * Runs longer than three operations, one link fall and one claim. Each instance has one
   operation outstanding at a time.
+* A full table met in any other way. S0 takes a new request or a claim step only while an
+  ordinary entry is free for it and for each allocating operation in S1 and S2, while the slice
+  finds a full table only in S2.
 * The stall on a fully locked set, a woken waiter parking on a busy reserved entry, and the
-  deadlock that the reserved entry prevents, which needs four operations.
-* A back-invalidation that takes an ordinary free entry. The model gives it the reserved entry
-  only, while the slice takes any free entry and the reserved one as a fallback.
+  deadlock that the reserved entry prevents, which needs four operations. A new request that
+  waits for a busy reserved entry is reached.
 
-Writing and running the models settled four points, which the home must follow: snoop data
-from the device that the filter held as exclusive is written to memory for RdOwn as well, a
-DirtyEvict from a device held only as a sharer is stale and clears its presence, a request
-answered GO_ERR clears the requester's presence, and snoop data wins over a memory read that
-returns later. Directed tests of these four points against the RTL are not written yet.
+The figures below were measured with three threads on a machine shared with other jobs, whose
+load average stood between 40 and 75 on eight cores. Under that load ``make model`` passed the
+slice model, and it stopped the protocol model twice at the five-minute limit while the protocol
+model proved liveness. The protocol model's figures come from a run of the same verifier without
+the limit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 18 14 28
+
+   * - Model
+     - States
+     - Rules fired
+     - Check time
+     - Result
+   * - Protocol model, both homes
+     - 1,850,204
+     - 9,905,910
+     - 244 s
+     - No error, every cover point reached
+   * - Slice model
+     - 1,136,779
+     - 3,796,129
+     - 162 s
+     - No error, every cover point reached
+
+Writing and running the models settled four points, which the home must follow. Snoop data from
+the device that the filter held as exclusive is written to memory for RdOwn as well, and the
+requester gets the line with GrantE. A DirtyEvict from a device held only as a sharer is stale,
+so its data is dropped and its presence is cleared, while the other holders stay. A request
+refused for a device-owned line leaves the filter as it was, so a sharer refused on RdOwn stays
+present until the claim walk recalls the line, and after a memory read error the requester is not
+recorded. Snoop data from the exclusive holder replaces the memory read, which the slice starts
+only when no data came, and data from a sharer is ignored even while the read is out. The slice
+unit tests ``model_rdown_owner_data``, ``model_stale_sharer_evict``, ``model_go_err_presence`` and
+``model_snoop_data_wins`` check these points against the RTL.

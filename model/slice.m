@@ -309,6 +309,16 @@ begin
   return n;
 end;
 
+function NewEntry(): TxnId;
+begin
+  for t: TxnId do
+    if t != Reserved & !Live(t) then
+      return t;
+    end;
+  end;
+  error "no free entry for an admitted operation";
+end;
+
 procedure Activate(t: TxnId);
 begin
   alias x: txn[t] do
@@ -333,6 +343,7 @@ var w: Way;
     free: boolean;
     victim: boolean;
     v: Way;
+    b: TxnId;
     d: Device;
     l: Line;
 begin
@@ -348,13 +359,12 @@ begin
     d := x.dev;
     switch x.kind
     case KRdShared, KRdOwn:
-      -- a device that sent RdOwn from S holds nothing after GO_ERR
+      -- a refusal leaves the filter alone, so a device that sent RdOwn from S stays present
+      -- while it holds nothing, until the claim walk recalls the line
       if !HomeOwned() then
         cover "request to a claimed region refused" true;
         if WayOf(l, w) & Present(w, d) then
-          cover "GO_ERR clears the requester's presence" true;
-          filter[w].present[d] := false;
-          TidyWay(w);
+          cover "GO_ERR leaves the requester present" true;
         end;
         Activate(t);
         x.msg := PhReady;
@@ -393,13 +403,19 @@ begin
             return;
           end;
           assert !LineLocked(filter[v].line) "victim way is locked";
-          if Live(Reserved) then
+          -- a free ordinary entry first, the reserved one only when none is left
+          if FreeEntries() > 0 then
+            cover "back-invalidation takes an ordinary entry" true;
+            b := NewEntry();
+          elsif !Live(Reserved) then
+            cover "back-invalidation takes the reserved entry" true;
+            b := Reserved;
+          else
             cover "back-invalidation waits for the reserved entry" true;
             stall := true;
             return;
           end;
-          cover "back-invalidation" true;
-          Invalidate(Reserved, KBackInv, v);
+          Invalidate(b, KBackInv, v);
           w := v;
         end;
         ClearWay(w);
@@ -491,16 +507,6 @@ begin
   return s.kind = OpNew | (s.kind = OpWalk & !walk.reset);
 end;
 
-function NewEntry(): TxnId;
-begin
-  for t: TxnId do
-    if t != Reserved & !Live(t) then
-      return t;
-    end;
-  end;
-  error "no free entry for an admitted operation";
-end;
-
 -- walk steps: the reset walk clears a fallen device's bits, and the claim walk
 -- recalls one unlocked line per step and ends when none is left
 procedure WalkStep(locked: array [Way] of boolean);
@@ -566,6 +572,13 @@ begin
     assert fresh = found & (!found | fresh_pred = pred)
       "S1 search result is out of date in S2";
 
+    -- a back-invalidation decided in the cycle before can take the entry that S0 counted on
+    if FreeEntries() = 0 then
+      cover "an admitted operation finds no free entry" true;
+      dev[s2.dev].intake.busy := false;
+      dev[s2.dev].intake.blocked := true;
+      return;
+    end;
     t := NewEntry();
     undefine txn[t];
     alias x: txn[t] do
