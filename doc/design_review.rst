@@ -303,3 +303,34 @@ instances ``home.*``, and the home models of ``make model``.
        snoop to a device whose link is down is answered RspI at once.
      - Top-level run ``home.hr5_reset_long`` (a device reset held long while the other devices
        request the lines that it held).
+   * - HR-6
+     - Device 1's RdShared X takes entry 5 and issues AR with ID 5. Device 1's link falls, the
+       request is discarded, and with nothing left to send it ends. Device 2's RdShared Z takes
+       entry 5, issues AR with ID 5, gets X's data first and receives it as Z.
+     - high
+     - A transaction ends only when every memory read and write that it issued has its response,
+       as well as its last link message. A discarded request keeps its entry until then and drops
+       the data.
+     - Top-level run ``home.hr6_reads_outstanding`` (a device's link falls with home reads
+       outstanding at slow memory, and other devices' requests reuse the entries).
+   * - HR-7
+     - With one round-robin pointer per channel, RSP grants slice 0's GO while FDAT grants slice
+       1's GO. Neither can be sent, and the pointers repeat or alternate forever.
+     - high
+     - One answer arbiter per device link. A GO is granted together with its FDAT beat, and only
+       when both the RSP and the FDAT credit are there. SNP has its own arbiter.
+     - Port-level runs ``home.hr7_fdat_credits.1`` and ``.2`` (FDAT credits at zero and RSP credits
+       available while GOs with data and WbAcks of several slices wait, WbAcks queued first and
+       GOs queued first).
+   * - HR-8
+     - At 0.45 lines per cycle the device's 64 trackers allow 142 cycles of tracker life and the
+       device spends about 133 of them with the 120-cycle round trip. Each device link carries 0.9
+       answers per cycle, so a GO queues behind WbAcks at the link and at the data buffer's read
+       ports, and the stream lands near 0.44.
+     - medium
+     - Reads go ahead of evictions and GO ahead of WbAck at the intake, the answer lanes, the link
+       arbiter and the data buffer's read ports, each within a bound that never starves the
+       other. Memory read data can go straight to an empty lane.
+     - Top-level runs ``home.stream_read.1`` and ``home.stream_write.1``, which print the loaded
+       and unloaded REQ-to-GO time, and ``home.rsp_credits_withheld`` and
+       ``home.snp_credits_withheld``.

@@ -437,8 +437,11 @@ GO and GO_ERR carry the tag of the request, WbAck the tag of the eviction and FD
 GO. A GO and its FDAT beat leave in the same cycle. A snoop carries the 9-bit home tag, which is the
 slice in bits [8:7] and the transaction index in bits [6:0], and the device returns it in its SRSP.
 A snoop to several devices leaves on each link when that link has a credit, and its copies can leave
-in different cycles. A slice sends one snoop at a time, so a snoop that waits for the SNP credit of
-one device holds back the later snoops of its slice to all devices.
+in different cycles. Each slice sends to each device through its own answer lane and snoop lane, so
+a message that waits for a credit of one device holds back only the later messages of that slice
+to the same device. On each link, GO and GO_ERR go ahead of WbAck and RegionAck, and a waiting
+WbAck or RegionAck is passed over by at most three of them. The order of answers to different
+requests of one device is otherwise free.
 
 A transaction ends only after its last message has left the home, and the next transaction on
 the line starts after that. A snoop for a line therefore never reaches a device ahead of a GO for

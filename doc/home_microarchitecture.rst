@@ -72,17 +72,19 @@ slice and reported as ``ErrSrspUnexpected``.
 Responses and snoops to the links
 ---------------------------------
 
-A slice offers one response at a time (``rsp_valid_o``, ``rsp_o`` with device, message and a
-data flag, and ``rsp_data_o``) and holds it stable until the grant. In the grant cycle the link
-takes it into its output registers, and the RSP leaves in the next cycle, with its FDAT beat in
-the same cycle when the data flag is set. Each link grants one source per cycle, round-robin over
-the four slices and the region unit, and only with an RSP credit and, for data, an FDAT credit.
+Each slice has one answer lane and one snoop lane per device. Answer lane *d* offers one message
+at a time on ``rsp_valid_o[d]``, ``rsp_o[d]``, ``rsp_with_data_o[d]`` and ``rsp_data_o[d]``, and
+snoop lane *d* on ``snp_valid_o[d]`` and ``snp_o[d]``. Link *d* takes lane *d* of every slice. A
+lane holds its message stable until its link grants it, and in the grant cycle the link takes it
+into its output registers. The RSP leaves in the next cycle, with its FDAT beat in the same cycle
+when the data flag is set. Each link grants one source per cycle, round-robin over the four
+slices and the region unit, GO ahead of WbAck as given under Sending, and only with an RSP credit
+and, for data, an FDAT credit. The SNP arbiter of link *d* grants one slice per cycle while it
+holds an SNP credit.
 
-A slice offers one snoop at a time with a mask of devices. Each link named in the mask competes,
-link *d* grants one slice per cycle round-robin while it holds an SNP credit, and the slice clears
-bit *d* of the mask after that grant. The message is stable while valid. While a link is inactive
-it grants one offer per cycle, round robin and without credit, and drops it. An offer therefore
-waits at most four cycles, and a slice does not wait on a device that is down.
+A lane waits only on its own link. While a device is masked its lanes offer nothing, and a message
+they held is dropped. An inactive link grants one offer per cycle without credit and drops it, so
+an offer waits at most four cycles before the mask rises.
 
 Host operations
 ---------------
@@ -145,7 +147,9 @@ cycle after the init walk ends, and stays high until two cycles after the last `
 directory walk of *d*. While it is high, a slice treats the presence bits of *d* as clear in S2,
 answers as RspI at once each snoop to *d*, outstanding or new, and discards the transactions
 requested by *d*. Such a transaction still collects its snoops to others and writes their data to
-memory, sends nothing to *d*, and ends without its GO or WbAck. On the fall the region unit returns
+memory, sends nothing to *d*, and ends without its GO or WbAck. The decide stage reads the mask itself, so a woken
+waiter of *d* whose discard flag was taken before the mask rose also ends at once, and no eviction
+of *d* is counted as stale. On the fall the region unit returns
 the regions of *d* to the home and abandons a claim or release of *d* in progress, whose RegionAck
 is dropped.
 
@@ -173,7 +177,7 @@ registers count the first four, and the rest are observation points for the test
    * - ``stale``
      - An eviction was answered as stale.
    * - ``go_err``
-     - A GO_ERR was granted by its link.
+     - The number of GO_ERR answers granted by the links.
    * - ``back_inval_evict``
      - An eviction of a back-invalidated line met that transaction, chained on it or answered
        stale against it.
@@ -246,11 +250,17 @@ transaction.
    * - ``chc_home_slice_data``
      - Data buffer banks and their port arbitration
    * - ``chc_home_slice_out``
-     - Pick and output registers of a sender that reads the data buffer
+     - Pick and output register of the memory writer
+   * - ``chc_home_slice_lane``
+     - One answer lane: GO and WbAck picks, candidate and output registers
+   * - ``chc_home_slice_snp_lane``
+     - One snoop lane: pick and output register
+   * - ``chc_home_pick``
+     - Two-level round-robin pick over the 128 transactions, one-hot grant
    * - ``chc_home_slice_srsp``
      - Snoop response intake and host write merge
    * - ``chc_home_slice_send``
-     - Snoop register, device answer and host answer senders
+     - Snoop lanes, device answer lanes and the host answer lane, memory read bypass
    * - ``chc_home_slice_mem``
      - Memory master
    * - ``chc_home_slice_pkg``
@@ -265,10 +275,16 @@ Intake
 During the init walk S0 issues one step per cycle, each of which clears one set, and takes nothing
 else. After the walk S0 picks in this order:
 
+#. a walk step that has waited six cycles,
 #. a woken waiter or a filter correction, from one re-entry register that the transaction
    table loads round robin,
-#. a walk step that has waited seven cycles, or any walk step when no intake has a message,
-#. the four device intakes and the host port, round robin.
+#. any walk step when no intake has a message,
+#. the intakes: device reads and host accesses round robin ahead of evictions, which have a
+   round robin of their own. An eviction goes ahead of the reads once after four reads have gone
+   ahead of it, and the count restarts when an eviction is taken or none waits.
+
+A walk step is taken a cycle before its share of one slot in eight is due, because a same-set hold
+can take that cycle, and a hold never lasts two cycles, so a step waits at most seven.
 
 The slice keeps at most one message of each intake in its pipeline, from S0 until it leaves S2.
 A device intake therefore sends at most one message every three cycles. A message that cannot be
@@ -404,14 +420,16 @@ The transaction ends only after its correction has passed S2.
 Snoops
 ------
 
-A transaction offers its snoop with its mask of devices from S2. The slice keeps one snoop in its
-snoop register until every link in the mask has granted it, so a snoop that waits for a credit
-holds back the later snoops of the slice. A snoop counts as outstanding to a device only from the
-cycle in which that link grants it, and an SRSP that arrives before its snoop was sent is
+A transaction offers its snoop from S2 with its mask of devices. Each named device's snoop lane
+picks the transaction on its own, round robin over the transactions that have a snoop for that
+device, and holds the snoop until its link grants it. A snoop counts as outstanding to a device only
+from the cycle in which that link grants it, and an SRSP that arrives before its snoop was sent is
 unexpected. Snoops to a masked device are removed from the mask and count as answered RspI.
 
-The slice takes SRSPs one at a time, round robin over its links. An SRSP of a masked device is
-dropped without a record. Data counts only from the exclusive holder that was snooped, and data
+The slice takes SRSPs one at a time, round robin over its links, and looks up the transaction of
+each in a registered stage ahead of the stage that applies it. A response judged expected at lookup
+is compared with the one being applied, so a duplicate is still caught. An SRSP of a masked device
+is dropped without a record. Data counts only from the exclusive holder that was snooped, and data
 from that holder is always written to memory, from probes too. For a host write the slice reads the
 entry of the transaction, merges the host bytes over the holder's line and writes the line back
 with all strobes set.
@@ -423,17 +441,23 @@ is requested in S2.
 Memory and answers
 ------------------
 
-The memory master issues reads on AR from a register loaded round robin over the transactions. A
-write is picked a cycle ahead, read from the buffer and offered on AW and W together, and the two
-can be accepted in different cycles. R is held until it is written into the buffer or its error
-has been reported, and B waits while a write error is held for reporting. Every request carries
-the transaction index as its ID.
+The memory master issues reads on AR from a one-hot register loaded round robin over the
+transactions, and the table takes the pick in the cycle after, when the read first goes out. A read
+whose entry was dropped in between (its device's link fell) is cancelled. A write is picked a cycle
+ahead, read from the buffer and offered on AW and W together, and the two can be accepted in
+different cycles. R enters a two-entry buffer, so that its ready comes from flops, and is held there
+until it is written into the data buffer or its error has been reported. B waits while a write
+error is held for reporting. Every request carries the transaction index as its ID.
 
-The device answer sender and the host answer sender pick a ready transaction a cycle ahead and then
-read its data from the buffer. Each cycle the device answer sender of every slice prefers a
-different device, so that the four slices mostly wait on different links. A GO is offered together
-with its FDAT beat. The answer and W output registers show the RAM output in their first cycle and
-then hold it, so the data stays stable until the grant.
+Each device answer lane picks among the transactions whose answer for its device is ready, a cycle
+before it reads the data buffer. GO and GO_ERR go ahead of WbAck, and a waiting WbAck goes once
+after four GOs went ahead of it. A GO is offered together with its FDAT beat. Memory read data of a
+GO that waits for nothing else goes straight into the output register of its lane when the lane is
+empty, without the buffer read. The host answer lane picks in the same way among host answers. The
+lanes hold the one-hot vector of their transaction, and the transaction table takes their picks and
+holdings as vectors. A message in a lane counts as not yet sent, so a transaction ends only when no
+lane holds it. The answer and W output registers show the RAM output in their first cycle and then
+hold it, so the data stays stable until the grant.
 
 Data buffer
 -----------
@@ -457,14 +481,15 @@ and the host strobes. Each bank takes one read and one write per cycle.
        when they meet. A writer that lost its bank holds new intake messages back for one cycle
        so that S3 leaves a gap.
    * - Read
-     - Four readers (device answer, host answer, memory W, host write merge), round robin per
-       bank, with data in the next cycle.
+     - Seven readers (four device answer lanes, host answer, memory W, host write merge), with
+       data in the next cycle. The answer lanes and the merge take turns round robin and go ahead
+       of memory W, which wins once after it has lost four times.
 
 Event and error timing
 ----------------------
 
-The event pulses of ``evt_o`` come one cycle after the S2 of their operation. ``go_err`` pulses in
-the cycle after the link grants the GO_ERR. The slice reports one error per cycle. An
+The event pulses of ``evt_o`` come one cycle after the S2 of their operation. ``go_err`` counts the
+GO_ERR answers that the links granted in the cycle before, at most one per device lane. The slice reports one error per cycle. An
 ``ErrReqHeld`` from S2 goes first because it cannot wait, and unexpected SRSPs, memory read errors
 and memory write errors follow in that order, each held at its source until reported.
 
@@ -805,8 +830,8 @@ An error reported on an ``err_o`` in cycle *t* shows in ``ERR_STATUS``, ``ERR_FI
 ``ERR_ADDR_LO``, ``ERR_ADDR_HI``, ``IRQ_STATUS`` and ``irq_o`` from cycle *t* + 1. The error capture
 takes the reports of the four links, the four slices and the region unit, and loads the first error
 from the lowest source in a cycle. Event pulses are registered before they are added, so a counter
-shows an event two cycles after the slice pulses it. Each counter adds up to four pulses per cycle
-and saturates. ``WALK_DONE`` is set when any bit of ``walk_busy_i`` falls. ``irq_o`` is registered
+shows an event two cycles after the slice pulses it. Each counter adds up to four pulses per cycle,
+or up to sixteen GO_ERR answers, and saturates. ``WALK_DONE`` is set when any bit of ``walk_busy_i`` falls. ``irq_o`` is registered
 from the next value of ``IRQ_STATUS`` and the current ``IRQ_ENABLE``, and it therefore follows a
 write of ``IRQ_ENABLE`` one cycle after the register.
 
