@@ -34,6 +34,8 @@ UNIT_TESTS = {
     ("port", "top"): r"^top\.(smoke|hot_set|own_inflight_flip|own_replay_flip)\.1$",
     ("snoop", "top"): r"^top\.(smoke\.1|hot_set\.1|own_snoops\.[12])$",
     ("own", "top"): r"^top\.(region_flip|reset_region_owner|own_regs|own_hbm_errors|own_inflight_flip)\.1$",
+    ("link", "home"): r"^home\.(port_credits\.1|port_unexpected_\w+\.1|credit_overflow\.[123]|hr7_fdat_credits\.[12]|smoke\.1)$",
+    ("host", "home"): r"^home\.(port_every_slverr\.1|host_read_fairness\.1|port_rules\.1|smoke\.1)$",
 }
 
 
@@ -145,8 +147,10 @@ def main():
                         bad += 1
                 print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}{note}")
                 sys.stdout.flush()
-    if len(waived) > 2:
-        print("more than two waivers")
+    # at most two waivers per table, each table's rows sharing the first letter of their ids
+    table_ids = {row["id"][0] for row in load(args.table)}
+    if len([ident for ident in waived if ident[0] in table_ids]) > 2:
+        print("more than two waivers for this table")
         bad += 1
     print(f"{len(rows) - bad} passed, {bad} failed")
     return 1 if bad else 0
