@@ -183,7 +183,7 @@ def main():
                 if line:
                     known.add(line)
 
-    # longest first, from the times of an earlier run; a run not in the file counts as long
+    # longest first, from the times of an earlier run; a run not in the file counts as short
     if args.times and os.path.exists(args.times):
         times = {}
         with open(args.times) as handle:
@@ -192,7 +192,7 @@ def main():
                 if len(words) == 2:
                     times[words[0]] = float(words[1])
         runs.sort(
-            key=lambda r: -times.get(f"{r['suite']}.{r['test']}.{r['seed']}", float("inf"))
+            key=lambda r: -times.get(f"{r['suite']}.{r['test']}.{r['seed']}", 0.0)
         )
 
     passed = failed = known_failed = 0
