@@ -65,7 +65,8 @@ issues).
    |  S0 intake, S1 filter row and transaction search,     |       +--------------+
    |  S2 decide; snoop filter SfSets x 16 ways (inclusive, |
    |  back-invalidation); 128 transactions with chains and |       +--------------+
-   |  the reserved entry; data buffer; memory master       |<----->|chc_home_region|
+   |  the reserved entry; data buffer; memory master;      |<----->|chc_home_region|
+   |  answer and snoop lanes per device                    |       |              |
    +-------------------------------------------------------+ owner | owner table, |
             |  AXI4 memory master per slice (ID = transaction) lookup| claims, walks|
             v                                                      +--------------+
@@ -102,17 +103,16 @@ checking that the tools are installed.
 | `make test-verilator` | the device's list under Verilator without coverage |
 | `make test-long` | the runs of `dv/regress_long.txt`, too long for CI, outside CI |
 | `make model` | the three Murphi models with rumur, outside CI |
-| `make synth` | synthesis and timing of one full-size instance, outside CI |
+| `make synth` | synthesis and timing of one full-size device instance (`make synth-dcc`) and of the full-size home agent at 2,048 filter sets (`make synth-home`), outside CI; the home half fails on any negative slack |
 | `make pnr` | synthesis of one instance at `Sets=16` (64 KiB per instance) and its layout under the stock OpenROAD flow from one config (`syn/pnr/config.mk`) and the SDC of `make synth`, outside CI. It stops after global route unless `PNR_STAGE=finish` is given, and `syn/pnr/check_layout.py` fails it on any missing report or unmet figure |
 | `make equivalence` | equivalence of the `Sets=16` instance with the RTL, outside CI. Without `NETLIST` a netlist that keeps the seven units is checked unit by unit, and `NETLIST=FILE` checks a flat netlist (such as the layout's `6_final.v`) or a layout database whole |
 | `make gls` | the synthesized `Sets=16` netlist of `make pnr` in all four instances of the top-level testbench, from X, tests `hot_set` and `reset_one_instance`, with every control output checked known, outside CI |
 
-A run of `.ci/run` on a clean clone, before the home agent's runs were added, took 23 minutes on eight cores, while an equivalence check
-ran beside it. With the home agent's runs, its lint step passed, and every run of its test step but
-`home.reset_device.1` (since moved out of CI) ended within about 35 minutes on eight cores shared
-with other work, with no failure beyond the known ones. The run was then stopped, so elab,
-mutants, formal and coverage did not run in it, and the whole of `.ci/run` with the home agent
-has not been timed. The tools behind each
+The last complete run of `.ci/run` on a clean clone with the home agent, before the answer lanes,
+took 45 minutes (2,721 s) on the CI machine, whose load is not known here. Its aim is half an hour.
+The test step starts the runs that took longest in an earlier run first, from
+`dv/run_times.txt`, which `dv/run_tests.py` writes into the build folder as `times.txt` after
+each list run. The tools behind each
 step and their versions are listed in `tools/README.rst`. Top-level and unit runs of the tag
 pipeline and the trackers start every flop of the unit from a random value drawn from the run's
 seed.
@@ -157,15 +157,17 @@ The home agent's features below also run in `make test` (suites `slice` and `hom
 
 - Four device links with receive registers, REQ, EDAT and SRSP buffers split by slice, credits
   returned when a message enters a transaction, round-robin RSP+FDAT and SNP arbiters that send
-  only with the device's credits, and unexpected messages dropped, logged and their credits
-  returned.
+  only with the device's credits (GO ahead of WbAck, within a bound), unexpected messages dropped,
+  logged and their credits returned, and messages beyond the device's credits dropped and logged.
 - Four slices interleaved by address bits [7:6], each with the three-stage filter pipeline (the
   published hashed index, pseudo-LRU in the row, bypasses of the last two row writes and the
   same-set hold), an inclusive snoop filter of `SfSets` sets by 16 ways with back-invalidation,
   128 transactions with same-line chains in arrival order and the reserved back-invalidation
-  entry, every rule of the decision table, GO with its data after all snoops, the end of a
-  transaction only after its last link message and every memory write response, a data buffer
-  split by entry parity, and an AXI4 memory master with the transaction index as ID.
+  entry, every rule of the decision table, GO with its data after all snoops, one answer lane and
+  one snoop lane per device so that a device without credits holds up only its own messages,
+  reads ahead of evictions at the intake, the lanes and the data buffer's read ports, the end of
+  a transaction only after its last link message and every memory read and write response, a
+  data buffer split by entry parity, and an AXI4 memory master with the transaction index as ID.
 - The I/O-coherent host port: single-beat full-line reads and writes with strobes, SLVERR for
   every other burst and for device-owned regions, per-ID order, 32 reads and 32 writes in flight,
   a read and a write to one line in acceptance order.
@@ -220,12 +222,13 @@ Home agent:
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
-| four instances streaming reads at once through `chc_home`, every victim dirty, 120-cycle unloaded round trip | 0.45 lines per cycle per instance | 0.344 (slowest instance), missed | `make test`, run `home.stream_read.1` |
-| the same with write misses | 0.45 lines per cycle per instance | 0.343 (slowest instance), missed | `make test`, run `home.stream_write.1` |
+| four instances streaming reads at once through `chc_home`, every victim dirty, 120-cycle unloaded round trip | 0.45 lines per cycle per instance | 0.463 (slowest instance); REQ to GO 125 cycles loaded against 120 unloaded, memory read data to GO 4 cycles | `make test`, run `home.stream_read.1` |
+| the same with write misses | 0.45 lines per cycle per instance | 0.463 (slowest instance); REQ to GO 125 cycles loaded against 120 unloaded | `make test`, run `home.stream_write.1` |
+| full-size `chc_home` (2,048 filter sets), worst slack at the slow corner | met at 333 MHz (3.0 ns) | +2.8 ps by the estimate after repair, +111.0 ps in the written netlist before repair, no failing endpoint; 1,065,450 cells, 169,505 registers, 576 macros of 128x64, 72 of 64x64 and 25 of 32x46 (measured on a tree taken before the last changes to the slice's data buffer, memory writer and decide stage) | `make synth` (its `chc_home` half, `make synth-home`) |
 | back-invalidations in hot-set runs at 16 filter sets | one per 500 cycles per slice | one per 36.3 to 263.7 cycles per slice | `make test`, runs `home.hot_set.*` |
 | chained waiters in the same runs | one per 500 cycles per slice | one per 41.7 to 239.9 cycles per slice | `make test`, runs `home.hot_set.*` |
 | back-invalidations and chained waiters in the slice's own hot-set runs | one per 500 cycles | 2,046 to 2,121 back-invalidations and 3,611 to 3,871 chained waiters in about 20,350 cycles (seeds 1 to 4) | `make test`, runs `slice.hot_set.*` |
-| mutants of the home's table | every row killed, at most two waived | 27 killed, H03 waived, H18 and H23 survive (their units, the link and the host port, are not yet in CI) | `python3 mutants/run.py --table mutants/home_table.tsv --units slice,link,host,region,regs`, the script behind `make mutants` |
+| mutants of the home's table | every row killed, at most two waived | before the answer lanes: 27 killed, H03 waived, H18 and H23 survived. Since then H18 is waived as equivalent, H23 is killed by `home.host_read_fairness.1` in a hand-mutated copy, and the rows of the slice moved with the rebuilt slice; the link and host port shares are not yet in CI | `python3 mutants/run.py --table mutants/home_table.tsv --units slice,link,host,region,regs`, the script behind `make mutants` |
 
 The synthesis tool spends spare time on area, so the written netlist's slack moves with equivalent
 RTL and constraints (+39.9 to +126.3 ps seen before, +61.4 ps now). The ports are timed against a
@@ -236,8 +239,10 @@ above took 26 minutes on eight cores shared with other work, with a peak of 9.7 
 caching host agent or the filter home with back-invalidation and the host port) in 1,850,204
 states, the pipeline model (one bank with two trackers and two table entries) in 1,138,798 states
 and the slice model (one home slice with two instances, one filter set of two ways, two
-transactions and the reserved entry) in 1,521,256 states, each with no error and each within
-five minutes. `doc/protocol.rst` says what each model leaves out.
+transactions and the reserved entry) in 1,136,779 states, each with no error. The pipeline and
+slice models ended within five minutes in this session's `make model` (179 s and 162 s at a load
+of 40 to 75 on eight cores), while the unchanged protocol model twice reached the limit there and
+passed in 244 s without it. `doc/protocol.rst` says what each model leaves out.
 
 ## Known issues
 
@@ -245,33 +250,40 @@ Each line is a failing check, a missed target or a part not built yet, with its 
 known data corruption or hang of the device. The home agent is not yet closed, and its lines come
 first.
 
-- `home.stream_read.1` and `home.stream_write.1` miss the home's streaming target: 0.344 and 0.343
-  lines per cycle per instance against 0.45, on the first attempt. Slices answer a request about
-  96 cycles after taking it, and the devices report their tracker pools full. The cause is not
-  found yet.
 - `home.reset_device.1`, the device reset in mid-traffic at 2,048 filter sets, runs outside CI
-  (`make test-long`). Each directory walk takes more than 8,000 cycles at that size, and on the
-  loaded machine of this session the run gave no verdict within 30 minutes, so whether it passes
-  is not known. The same test at 16 filter sets (`home.reset_device.2`) runs in CI.
-- `home.credits_zero.1` fails. A slice sends one snoop and one response at a time, so a snoop
-  that waits for an SNP credit of one device holds back the slice's later snoops and answers to
-  the other devices. Traffic that needs nothing from the device without credits should go on.
-- `make coverage`, `make formal`, `make synth`, `make pnr`, `make equivalence` and `make gls` do
-  not cover the home agent yet. An early synthesis of the full-size home outside the Makefile
-  found that the paths from the picks of the transaction table's 128-entry arbiters miss
-  333 MHz in the written netlist before repair. Fixes are known (one-hot picks in place of the
-  index encode and decode) and not made.
-- Mutants H18 (a push into a full request list of the link) and H23 (the host port's read
-  arbiter over the slices held at one priority) survive and need new tests, so the link and host
-  port shares of `mutants/home_table.tsv` are not in CI. H03 is waived: its line feeds only two
-  assertions.
-- The slice model found four points that the home must follow (protocol document, "Home
-  models"). Directed tests of them against the RTL are not written yet, and the model gives a
-  back-invalidation the reserved entry only, while the slice takes any free entry first.
-- `CNT_STALE` can count an eviction that is discarded unanswered, when its device's link falls in
-  the cycle that it is decided. This was found by reading the RTL, not in a run.
-- A slice gave a waiting walk step up to 13 cycles under traffic in the slice unit tests, where
-  its microarchitecture says one cycle in eight.
+  (`make test-long`) because each directory walk takes more than 8,000 cycles at that size. It
+  passed once in this session (100,210 cycles, 6,026 s on the loaded machine), on a tree taken
+  while the answer lanes were being built, not on the final RTL. The same test at 16 filter sets
+  (`home.reset_device.2`) runs in CI.
+- `home.reset_device.2` (a device reset in mid-traffic at 16 filter sets) fails: a read of line
+  `00001a0090b` after the reset returns 11 bytes that match no write the scoreboard knows of, a
+  possible data corruption. The RTL before the answer lanes fails the same way on seed 3 and
+  passes seed 2, so the lanes changed the timing that reaches it. Whether the home mishandles a
+  write cut off by the reset or the scoreboard models such a write wrongly is not found yet.
+- `make coverage`, `make formal`, `make pnr`, `make equivalence` and `make gls` do not cover the
+  home agent yet. `make synth` times it at full size.
+- In the same `make synth` run the device's written netlist misses 333 MHz by 46.3 ps before
+  repair (five endpoints, from `s2_q` of bank 2 to the tracker pool's `spare_idx_q`), while the
+  estimate after repair keeps +2.0 ps. The device's own synthesis check reads only its macro
+  counts, and the device figures above are from before the snoop tag widened.
+- The link and host port shares of `mutants/home_table.tsv` are not yet in CI: their run over the
+  rebuilt home did not finish in this session (H15 killed so far). Their new tests are in the
+  list.
+- Mutant H18 (a push into a full request list of the link) is equivalent: the link's credit
+  counters drop a message beyond the device's credits before it reaches the list, so the list is
+  never pushed when full, and `home.credit_overflow.*` shows the overflow dropped and logged. H03
+  is waived: its line feeds only two assertions.
+- `home.host_read_fairness.1` bounds the wait of a read behind three busy slices at its unloaded
+  time plus two cycles, which the round-robin loader meets with no margin (8 against 8). A
+  loader that idles a cycle or restarts its pointer elsewhere fails it without being wrong.
+- In `home.hr7_fdat_credits.2` a WbAck waits behind a GO of the same slice and device while the
+  device has no FDAT credit, because each slice has one answer lane per device. The interface
+  allows it, and the GO and WbAck leave once FDAT credits return.
+- The slice's intake lets a waiting eviction go once after four reads. Under read-heavy hot-set
+  traffic most evictions wait for that bound (621 of 832 in `slice.hot_set.1`).
+- The slice model covers neither a stall on a fully locked set nor a woken waiter that parks, and
+  the protocol model needed more than its five-minute limit twice on the loaded machine of this
+  session (it passes in 244 s without the limit).
 - The SRSP buffers of the links (8 x 524 bits each) are flops rather than RAM, because four
   slices read their heads in the same cycle, as with the EDAT buffers.
 - The home's testbenches compile the primitives that the device and the home share twice, which
