@@ -260,6 +260,11 @@ first.
   possible data corruption. The RTL before the answer lanes fails the same way on seed 3 and
   passes seed 2, so the lanes changed the timing that reaches it. Whether the home mishandles a
   write cut off by the reset or the scoreboard models such a write wrongly is not found yet.
+- `home.snp_credits_withheld.1` fails. While device 2 withholds its SNP credits the other three
+  devices keep 0.469 lines per cycle each, but some of the accesses that need nothing from device 2
+  end only about 800 cycles after its credits return, where the test wants them inside the window.
+  Whether they wait in the home on device 2 (a line chained behind a transaction that snoops it,
+  a set whose victim it holds) or on something the test counts wrongly is not found yet.
 - `make coverage`, `make formal`, `make pnr`, `make equivalence` and `make gls` do not cover the
   home agent yet. `make synth` times it at full size.
 - In the same `make synth` run the device's written netlist misses 333 MHz by 46.3 ps before
