@@ -222,8 +222,8 @@ Home agent:
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
-| four instances streaming reads at once through `chc_home`, every victim dirty, 120-cycle unloaded round trip | 0.45 lines per cycle per instance | 0.463 (slowest instance); REQ to GO 125 cycles loaded against 120 unloaded, memory read data to GO 4 cycles | `make test`, run `home.stream_read.1` |
-| the same with write misses | 0.45 lines per cycle per instance | 0.463 (slowest instance); REQ to GO 125 cycles loaded against 120 unloaded | `make test`, run `home.stream_write.1` |
+| four instances streaming reads at once through `chc_home`, every victim dirty, 120-cycle unloaded round trip | 0.45 lines per cycle per instance | 0.441 (device 0; the others 0.466 to 0.467), missed on the second attempt; 0.463 on every device with the answer lanes before the intake's read precedence was added. REQ to GO 125.3 cycles loaded against 120.0 unloaded, memory read data to GO 4.2 against 3.0 | `make test`, run `home.stream_read.1` |
+| the same with write misses | 0.45 lines per cycle per instance | 0.441 (device 0), missed on the second attempt; 0.463 before the intake's read precedence | `make test`, run `home.stream_write.1` |
 | full-size `chc_home` (2,048 filter sets), worst slack at the slow corner | met at 333 MHz (3.0 ns) | +2.8 ps by the estimate after repair, +111.0 ps in the written netlist before repair, no failing endpoint; 1,065,450 cells, 169,505 registers, 576 macros of 128x64, 72 of 64x64 and 25 of 32x46 (measured on a tree taken before the last changes to the slice's data buffer, memory writer and decide stage) | `make synth` (its `chc_home` half, `make synth-home`) |
 | back-invalidations in hot-set runs at 16 filter sets | one per 500 cycles per slice | one per 36.3 to 263.7 cycles per slice | `make test`, runs `home.hot_set.*` |
 | chained waiters in the same runs | one per 500 cycles per slice | one per 41.7 to 239.9 cycles per slice | `make test`, runs `home.hot_set.*` |
@@ -260,11 +260,20 @@ first.
   possible data corruption. The RTL before the answer lanes fails the same way on seed 3 and
   passes seed 2, so the lanes changed the timing that reaches it. Whether the home mishandles a
   write cut off by the reset or the scoreboard models such a write wrongly is not found yet.
+- `home.stream_read.1` and `home.stream_write.1` miss the home's streaming target on the second
+  attempt: device 0 reaches 0.441 lines per cycle against 0.45, the others 0.466 to 0.467. With
+  the answer lanes alone every device reached 0.463. The loss came with the intake's precedence
+  of reads over evictions: device 0's REQ waits 8.3 cycles to reach the head of its link list
+  against 5.0 to 5.5 for the others, because a device's messages to one slice leave its list in
+  arrival order, so a read of another device that passes device 0's eviction also holds back the
+  reads queued behind that eviction. Precedence over evictions of other devices only, or a
+  shorter bound, is not tried yet.
 - `home.snp_credits_withheld.1` fails. While device 2 withholds its SNP credits the other three
   devices keep 0.469 lines per cycle each, but some of the accesses that need nothing from device 2
   end only about 800 cycles after its credits return, where the test wants them inside the window.
-  Whether they wait in the home on device 2 (a line chained behind a transaction that snoops it,
-  a set whose victim it holds) or on something the test counts wrongly is not found yet.
+  Counters on the home's ports show those requests reaching the home about 670 cycles after the
+  release and served within a few cycles, so the wait is in the devices or the testbench, not yet
+  found.
 - `make coverage`, `make formal`, `make pnr`, `make equivalence` and `make gls` do not cover the
   home agent yet. `make synth` times it at full size.
 - In the same `make synth` run the device's written netlist misses 333 MHz by 46.3 ps before
