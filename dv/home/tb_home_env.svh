@@ -158,6 +158,8 @@ class tb_home_env;
   function void mark_lost(int d, longint settle_after);
     line_t lines[$];
     foreach (links.held[d][line]) if (links.held[d][line] == StM) lines.push_back(line);
+    foreach (links.dirty_left[d][line]) lines.push_back(line);
+    foreach (links.srsp_data_held[d][line]) lines.push_back(line);
     foreach (links.evictions[d][tag])
     if (links.evictions[d][tag].op == ReqDirtyEvict) lines.push_back(links.evictions[d][tag].line);
     foreach (lines[k]) mark_line_lost(lines[k], settle_after, 1);
@@ -180,30 +182,6 @@ class tb_home_env;
     model.write_done(l.record, model.now);
     l.settle_after = settle_after;
     lost[line] = l;
-  endfunction
-
-  // Writes that a reset cuts off may or may not have been performed. Each is ended now and its
-  // line treated as lost, so that the line settles to what memory holds. A line that a device
-  // outside the reset (resetting is -1 for all) holds in M has its value there and not in
-  // memory, so its cut writes stay open and any of them may still be read.
-  function void lose_writes(chc_axi_agent a, longint settle_after, int resetting = -1);
-    chc_axi_txn open[$];
-    foreach (a.wr_out[id]) foreach (a.wr_out[id][k]) open.push_back(a.wr_out[id][k]);
-    foreach (a.w_q[k]) open.push_back(a.w_q[k]);
-    foreach (open[k])
-    foreach (open[k].record[n])
-    if (open[k].record[n] != null && open[k].record[n].t_done == Never &&
-        !dirty_elsewhere(open[k].record[n].line, resetting)) begin
-      model.write_done(open[k].record[n], model.now - 1);
-      mark_line_lost(open[k].record[n].line, settle_after, 1);
-    end
-  endfunction
-
-  function bit dirty_elsewhere(line_t line, int resetting);
-    if (resetting < 0) return 0;
-    for (int d = 0; d < Devices; d++)
-    if (d != resetting && links.held[d].exists(line) && links.held[d][line] == StM) return 1;
-    return 0;
   endfunction
 
   // a lost line reads as memory holds it once the home has dealt with the reset
@@ -282,8 +260,6 @@ class tb_home_env;
   task reset_all(int unsigned cycles);
     device_resets++;
     @(negedge ctl.clk_i);
-    foreach (agent[d]) lose_writes(agent[d], model.now + 2000);
-    lose_writes(host, model.now + 2000);
     foreach (links.held[d]) mark_lost(d, model.now + 2000);
     foreach (model.lines[line]) mark_line_lost(line, model.now + 2000, 1);
     ctl.rst_n = 1'b0;
@@ -299,7 +275,6 @@ class tb_home_env;
   task reset_device(int d, int unsigned cycles);
     device_resets++;
     @(negedge ctl.clk_i);
-    lose_writes(agent[d], model.now + cycles + 2000, d);
     mark_lost(d, model.now + cycles + 2000);
     link[d].rst_n = 1'b0;
     for (int r = 0; r < Regions; r++) model.owners[d][r] = OwnerHome;

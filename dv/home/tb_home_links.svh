@@ -71,6 +71,17 @@ class tb_home_links;
   line_state_e held[Devices][line_t];
   longint where[Devices][line_t];
 
+  // lines whose dirty data has left the device's tags but not yet its link, in a snoop answer
+  // or an eviction, from the cycle they left
+  longint dirty_left[Devices][line_t];
+
+  // A snoop answer stays in the home's buffer until the home returns its credit, and a fall of
+  // the link discards it. The lines of data answers are kept until the home holds no answer of
+  // the device.
+  int unsigned srsp_sent[Devices];
+  int unsigned srsp_credits_back[Devices];
+  bit srsp_data_held[Devices][line_t];
+
   // owner of each region by the region messages, and the cycle of the RegionAck that last
   // changed it (the model's home_owner follows the acknowledgments)
   owner_t owner_seen[Regions];
@@ -188,6 +199,9 @@ class tb_home_links;
     fdat_credits[d] = 0;
     snp_credits[d]  = 0;
     req_credits_given[d] = 0;
+    srsp_sent[d] = 0;
+    srsp_credits_back[d] = 0;
+    srsp_data_held[d].delete();
   endfunction
 
   function bit all_up_with_credits();
@@ -231,6 +245,7 @@ class tb_home_links;
       ways[d].delete();
       held[d].delete();
       where[d].delete();
+      dirty_left[d].delete();
       return;
     end
     for (int b = 0; b < Banks; b++) begin
@@ -238,8 +253,11 @@ class tb_home_links;
       longint key;
       if (obs.valid !== 1'b1) continue;
       key = way_key(b, obs.line, obs.way);
+      if (obs.state == StP) dirty_left[d].delete(obs.line);
       if (ways[d].exists(key)) begin
         line_t old = ways[d][key].line;
+        if (ways[d][key].state == StM && (old != obs.line || obs.state != StM))
+          dirty_left[d][old] = now;
         if (where[d].exists(old) && where[d][old] == key) begin
           held[d].delete(old);
           where[d].delete(old);
@@ -316,6 +334,8 @@ class tb_home_links;
     down_cycles[d] = 0;
 
     if (l.req_credit === 1'b1) req_credits_given[d]++;
+    if (l.srsp_credit === 1'b1) srsp_credits_back[d]++;
+    if (srsp_credits_back[d] >= srsp_sent[d] + SrspCredits) srsp_data_held[d].delete();
     if (l.rsp_credit === 1'b1) rsp_credits[d]++;
     if (l.fdat_credit === 1'b1) fdat_credits[d]++;
     if (l.snp_credit === 1'b1) snp_credits[d]++;
@@ -336,6 +356,7 @@ class tb_home_links;
     int tag = int'(req.tag);
     req_count[d][int'(req.op)]++;
     if (req.op == ReqDirtyEvict && !with_edat) return;
+    if (req.op == ReqDirtyEvict) dirty_left[d].delete(req.addr);
     case (req.op)
       ReqRdShared, ReqRdOwn: begin
         req_rec_t r;
@@ -380,7 +401,12 @@ class tb_home_links;
   function void take_srsp(int d, srsp_msg_t srsp);
     int tag = int'(srsp.tag);
     if (srsp.has_data) srsp_data[d]++;
+    srsp_sent[d]++;
     if (!snoops[d].exists(tag)) return;
+    if (srsp.has_data) begin
+      dirty_left[d].delete(snoops[d][tag].line);
+      srsp_data_held[d][snoops[d][tag].line] = 1;
+    end
     if (snoop_of[d].exists(snoops[d][tag].line) && snoop_of[d][snoops[d][tag].line] == tag)
       snoop_of[d].delete(snoops[d][tag].line);
     snoops[d].delete(tag);

@@ -11,6 +11,7 @@ class tb_home_test_stream extends tb_home_test;
   int unsigned sets = 64;
   int unsigned tags = 8;
   int unsigned stream_ids = AxiIds;
+  int unsigned queue_limit = 0;
   line_t top;
   line_t bases[Devices];
   int unsigned next_spare;
@@ -169,6 +170,7 @@ class tb_home_test_stream extends tb_home_test;
         env.random_data(t, 0);
         t.strb[0] = '1;
       end
+      while (queue_limit != 0 && a.ar_q.size() + a.aw_q.size() >= queue_limit) env.wait_cycles(1);
       a.submit(t);
     end
     a.wait_idle();
@@ -250,6 +252,8 @@ virtual class tb_home_withheld_test extends tb_home_test_stream;
   int unsigned steady = 256;
   longint window_start = -1;
   longint window_end = -1;
+  int device_rsp_credits;
+  int device_snp_credits;
 
   function new(tb_home_env env, string name);
     super.new(env, 0);
@@ -260,14 +264,15 @@ virtual class tb_home_withheld_test extends tb_home_test_stream;
     if (!$value$plusargs("MEASURE_SETS=%d", sets)) sets = 32;
     if (!$value$plusargs("MEASURE_TAGS=%d", tags)) tags = 16;
     stream_ids = 48;
+
+    // a short queue in the cluster master, so that the other traffic of a device does not wait
+    // behind the rest of its sweep
+    queue_limit = 16;
     foreach (writes[d]) writes[d] = d % 2;
   endfunction
 
   // credits toward the held device as its own side of the link counts them, the returns that
   // the hold stage keeps back included
-  int device_rsp_credits;
-  int device_snp_credits;
-
   task count_device_credits();
     device_rsp_credits = env.links.rsp_credits[held];
     device_snp_credits = env.links.snp_credits[held];
@@ -482,7 +487,7 @@ class tb_home_test_snp_withheld extends tb_home_withheld_test;
     line_t dirty[$];
     line_t clean[$];
     for (int k = 0; k < HeldLines; k++) begin
-      line_t line = spare_line(k % Slices);
+      line_t line = spare_line((k + k / 4) % Slices);
       case (k % 4)
         0, 2: begin
           dirty.push_back(line);
@@ -558,17 +563,33 @@ class tb_home_test_snp_withheld extends tb_home_withheld_test;
     chc_axi_txn t = side_txn(write, line, needing);
     string what = $sformatf("%s %s of line %h (id %0d)", d < 0 ? "host" : $sformatf("device %0d", d),
                             write ? "write" : "read", line, t.id);
+    longint sent = -1;
     if (needing) needing_sent++;
     else free_sent++;
+    env.links.watch(line);
     if (d < 0) begin
       env.host_submit(t);
       env.host.wait_done(t);
     end else begin
       env.agent[d].submit(t);
-      env.agent[d].wait_done(t);
+      fork
+        env.agent[d].wait_done(t);
+        while (!t.complete) begin
+          if (sent < 0)
+            foreach (env.links.requests[d][tag])
+            if (env.links.requests[d][tag].line == line) sent = env.links.requests[d][tag].sent;
+          env.wait_cycles(1);
+        end
+      join
     end
     if (needing) needing_done++;
     else begin
+      if (d >= 0 && sent >= 0)
+        what = {what, $sformatf(", REQ at the home in cycle %0d, GO in cycle %0d", sent,
+                                env.links.last_go[d].exists(line) ? env.links.last_go[d][line] : -1)};
+      foreach (env.links.snoop_history[line][k])
+      what = {what, $sformatf(", %s to device %0d in cycle %0d", env.links.snoop_history[line][k].op.name(),
+                              env.links.snoop_history[line][k].dev, env.links.snoop_history[line][k].sent)};
       free_done.push_back(env.model.now);
       free_what.push_back(what);
     end

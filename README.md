@@ -255,11 +255,6 @@ first.
   passed once in this session (100,210 cycles, 6,026 s on the loaded machine), on a tree taken
   while the answer lanes were being built, not on the final RTL. The same test at 16 filter sets
   (`home.reset_device.2`) runs in CI.
-- `home.reset_device.2` (a device reset in mid-traffic at 16 filter sets) fails: a read of line
-  `00001a0090b` after the reset returns 11 bytes that match no write the scoreboard knows of, a
-  possible data corruption. The RTL before the answer lanes fails the same way on seed 3 and
-  passes seed 2, so the lanes changed the timing that reaches it. Whether the home mishandles a
-  write cut off by the reset or the scoreboard models such a write wrongly is not found yet.
 - `home.stream_read.1` and `home.stream_write.1` miss the home's streaming target on the second
   attempt: device 0 reaches 0.441 lines per cycle against 0.45, the others 0.466 to 0.467. With
   the answer lanes alone every device reached 0.463. The loss came with the intake's precedence
@@ -268,12 +263,6 @@ first.
   arrival order, so a read of another device that passes device 0's eviction also holds back the
   reads queued behind that eviction. Precedence over evictions of other devices only, or a
   shorter bound, is not tried yet.
-- `home.snp_credits_withheld.1` fails. While device 2 withholds its SNP credits the other three
-  devices keep 0.469 lines per cycle each, but some of the accesses that need nothing from device 2
-  end only about 800 cycles after its credits return, where the test wants them inside the window.
-  Counters on the home's ports show those requests reaching the home about 670 cycles after the
-  release and served within a few cycles, so the wait is in the devices or the testbench, not yet
-  found.
 - `make coverage`, `make formal`, `make pnr`, `make equivalence` and `make gls` do not cover the
   home agent yet. `make synth` times it at full size.
 - In the same `make synth` run the device's written netlist misses 333 MHz by 46.3 ps before
