@@ -167,8 +167,9 @@ channels from registers.
      - in
      - 1
      - The device's ``link_active_o``. It falls when the device's reset is asserted and rises
-       after the device's init walk. The home uses it without a synchronizer, so the system
-       must assert and release each device's reset synchronously to ``clk_i``.
+       after the device's init walk. It can fall asynchronously and rises synchronously to
+       ``clk_i``. The home registers it before use, and messages and credit pulses of the cycle
+       in which it falls are dropped.
 
 Host AXI4 slave
 ---------------
@@ -412,7 +413,8 @@ The messages below are unexpected. Each is dropped and recorded as a protocol er
      - Dropped. A CleanEvict or request in the same cycle is served.
    * - DirtyEvict with no EDAT beat of its tag in its cycle
      - Dropped, so no WbAck is sent. With a beat of another tag in its cycle, the beat is dropped
-       too and both errors are recorded.
+       too and both errors are recorded. The DirtyEvict's error is recorded first, so
+       ``ERR_FIRST`` takes cause 2 with its line.
    * - SRSP whose transaction has no snoop outstanding to the device
      - Dropped. This includes the tag of a free transaction, a second response to one snoop and a
        response to a snoop that has not yet left toward the device. A snoop is outstanding from
@@ -424,8 +426,9 @@ The messages below are unexpected. Each is dropped and recorded as a protocol er
 The home counts the REQ, EDAT and SRSP credits that each device holds. A credit counts from the
 cycle after its pulse, and a message spends one in the cycle it arrives. A message that arrives
 while the device holds no credit of its channel is dropped and recorded as a protocol error of its
-device with cause ``ErrCreditOverflow``, and no credit is returned for it. A DirtyEvict and its
-EDAT beat are dropped together when either overflows, so no WbAck is sent for it. The messages
+device with cause ``ErrCreditOverflow``, and no credit is returned for it. Such a message is
+judged only as an overflow, whatever it carries. A DirtyEvict and its EDAT beat are dropped
+together when either overflows, so no WbAck is sent for it. The messages
 already buffered are served as usual. When an overflowing SRSP or EDAT beat meets an orphan EDAT
 beat in one cycle, only the orphan beat's cause is captured, and the device's protocol error bit is
 set either way.

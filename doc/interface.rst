@@ -417,10 +417,13 @@ Ready behaviour
 
 AR and AW are accepted at up to one per cycle each and W at up to one beat per cycle.
 ``s_w_ready_o`` can stay low until the AW of the burst that the beat belongs to has been
-accepted. The ready signals also fall while internal resources are busy (128 read beats or 128
-write bursts outstanding) and while a flip holds a burst at its channel. A burst held at the head
-of a channel also holds the bursts behind it. The master must accept R and B in
-finite time, although a held R or B does not stop the block from answering snoops.
+accepted. The ready signals also fall while internal resources are busy (all 128 read slots or
+all 128 write-burst entries in use; a slot is freed when its R beat enters the port's output
+buffer and an entry when its B does, so a master can have more beats and bursts outstanding than
+that) and while a flip holds a burst at its channel. A burst held at the head of a channel also
+holds the bursts behind it. While all 64 trackers are busy, misses wait, and whether hits wait
+behind them is free. The master must accept R and B in finite time, although a held R or B does
+not stop the block from answering snoops.
 
 In reset and until the init walk ends, ``s_aw_ready_o``, ``s_w_ready_o`` and ``s_ar_ready_o``
 are low and no R or B is sent.
@@ -571,10 +574,12 @@ same tag, which can arrive before or after the GO. GO_ERR has no data beat.
 A message that no state expects is dropped and recorded as a protocol error in ``ERR_STATUS``.
 Its credit is still returned. The unexpected messages are:
 
-* GO or GO_ERR for a free tracker, for a tracker that has not issued its request, or a second GO
-  for one request,
-* FDAT for a free tracker, or a second data beat for one request,
-* WbAck for a free table entry,
+* GO or GO_ERR for a free tracker, for a tracker that has not issued its request or that reads a
+  local line from HBM, or a second GO for one request,
+* FDAT for a free tracker, for a tracker that has not issued its request, that reads a local line
+  or that has had GO_ERR, or a second data beat for one request,
+* WbAck for a free table entry, for an entry whose eviction has not been sent, or for an entry
+  written to HBM,
 * RegionAck while no region message is outstanding,
 * a reserved RSP opcode, or SNP opcode 3 (which gets no SRSP).
 
@@ -952,7 +957,8 @@ after it is recorded, so an APB read whose setup phase is in that cycle or later
      - ``rsp_valid_i`` with opcode 4 to 7, or ``snp_valid_i`` with opcode 3
      - *t* + 1
    * - ``UNEXP_RACK``
-     - ``rsp_valid_i`` with a RegionAck that no flip waits for
+     - ``rsp_valid_i`` with a RegionAck while no region message is outstanding, also in step 5
+       before the message has been sent
      - *t* + 1
    * - ``UNEXP_GO``, ``UNEXP_WBACK``
      - ``rsp_valid_i`` with an unexpected GO, GO_ERR or WbAck
@@ -1010,9 +1016,12 @@ A line, tracker, table entry or burst belongs to the region when bits [47:21] of
 ``REGION`` is not in the region, and neither is any address of a neighbouring region.
 
 1. A flip started during the init walk waits for the walk to end (step 1).
-2. The port stops accepting ARs and AWs whose start address is in the region. It then waits until
-   the read beats and write bursts that were outstanding when the block began have their
-   responses, and the trackers of the region have retired (step 2). A burst accepted before the
+2. The port stops accepting ARs and AWs whose start address is in the region. The block starts in
+   the first cycle in which ``STEP`` shows 2, which is the cycle after the access phase of the
+   ``START`` write, or for a flip that waited in step 1 the cycle in which ``link_active_o``
+   rises. It then waits until the read beats and write bursts that were outstanding when
+   the block began have completed in the cache (their R beats and B need not have been taken by
+   the master), and the trackers of the region have retired (step 2). A burst accepted before the
    block keeps taking its W beats and issuing its beats, so the wait ends once the master has
    sent them.
 3. All sets of all banks are walked, and each line of the region is evicted. A dirty line is
@@ -1090,7 +1099,8 @@ the order is free, either order is correct and a checker must accept both.
      - Applied in the order in which their AWs were accepted. Beats of one burst that fall on one
        line (FIXED or WRAP) are applied in beat order.
    * - Two writes to one line from different IDs
-     - The order is free, and all agents see the same order.
+     - Applied in the order in which the port accepted their W beats, so all agents see the same
+       order.
    * - A read and a write to one line, from one ID or from different IDs
      - The order is free, unless B of the write was sent before the AR of the read was accepted.
        The read then returns the write's bytes or newer ones.
