@@ -1109,6 +1109,8 @@ specification as follows.
 * The home returns the full initial credits of *d* only when ``dev_link_active_i`` is high again
   and the walk has ended, so a request of *d* never meets its old presence bits.
 
-The data that *d* held dirty is lost. For a line that *d* held in M, or whose DirtyEvict was not
-yet acknowledged, memory holds either its value before *d* took the line or the data of that
-DirtyEvict, and a checker must accept both.
+The data that *d* held dirty is lost. For a line that *d* held in M, whose DirtyEvict was not yet
+acknowledged, or whose snoop answer with data from *d* had not yet been written to memory at the
+fall, memory holds either its value before *d* took the line or the data that *d* sent, and a
+checker must accept both. An answer still on its way through the home when the fall takes effect
+is dropped, so the transaction that snooped *d* goes on with memory's value.

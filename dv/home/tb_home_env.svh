@@ -1,7 +1,7 @@
 typedef class tb_home_test;
 
-// a line whose dirty copy a reset may have lost. Reads of it go unchecked until the home has
-// settled, and it then reads as memory holds it.
+// a line that a reset of the home or a failed memory write may have lost. Reads of it go
+// unchecked until the home has settled, and it then reads as memory holds it.
 class tb_home_lost;
   chc_write_rec record;
   longint settle_after;
@@ -20,6 +20,7 @@ class tb_home_env;
   tb_home_raw raw;
   tb_home_apb apb;
   tb_home_aim aim;
+  tb_home_fallback fallback;
 
   virtual chc_link_if link[Devices];
   virtual chc_link_if port[Devices];
@@ -68,6 +69,9 @@ class tb_home_env;
     raw = new(raw_vif, model);
     links.raw = raw;
     links.memory = memory;
+    fallback = tb_home_fallback::create(model);
+    links.fallback = fallback;
+    memory.fallback = fallback;
     apb = new(link, ctl);
     aim = new(cfg.sf_sets);
   endfunction
@@ -117,13 +121,22 @@ class tb_home_env;
       while (memory.failed_writes.size() != 0)
         mark_line_lost(memory.failed_writes.pop_front(), model.now + 400);
       settle_lost();
-      skip_lost_reads();
-      check_host_order();
-      model.check_pending();
-      if (model.now % prune_period == 0) model.prune(oldest_read());
+      check_reads();
+      if (model.now % prune_period == 0) begin
+        longint oldest = oldest_read();
+        fallback.prune(oldest);
+        model.prune(oldest);
+      end
       model.now++;
     end
   endtask
+
+  function void check_reads();
+    skip_lost_reads();
+    check_host_order();
+    fallback.check_pending();
+    model.check_pending();
+  endfunction
 
   function longint oldest_read();
     longint oldest = model.now;
@@ -154,15 +167,29 @@ class tb_home_env;
     end
   endtask
 
-  // every line whose dirty copy a device held, or had on its way to the home
-  function void mark_lost(int d, longint settle_after);
-    line_t lines[$];
-    foreach (links.held[d][line]) if (links.held[d][line] == StM) lines.push_back(line);
-    foreach (links.dirty_left[d][line]) lines.push_back(line);
-    foreach (links.srsp_data_held[d][line]) lines.push_back(line);
+  // Called in the cycle before the device's reset. Reads that ended up to this cycle are checked
+  // first, because a write that the reset cuts off is dropped here and its value then stays
+  // legal only through the device's messages.
+  function void lose_device(int d);
+    bit dirty[line_t];
+    check_reads();
+    foreach (links.held[d][line]) if (links.held[d][line] == StM) dirty[line] = 1;
+    foreach (links.dirty_left[d][line]) dirty[line] = 1;
+    foreach (links.srsp_data_held[d][line]) dirty[line] = 1;
     foreach (links.evictions[d][tag])
-    if (links.evictions[d][tag].op == ReqDirtyEvict) lines.push_back(links.evictions[d][tag].line);
-    foreach (lines[k]) mark_line_lost(lines[k], settle_after, 1);
+    if (links.evictions[d][tag].op == ReqDirtyEvict) dirty[links.evictions[d][tag].line] = 1;
+    drop_cut_writes(agent[d]);
+    fallback.device_reset(d, dirty, model.now);
+    $display("cycle %0d: reset of device %0d with %0d lines held dirty", model.now, d, dirty.size());
+  endfunction
+
+  function void drop_cut_writes(chc_axi_agent a);
+    chc_axi_txn open[$];
+    foreach (a.wr_out[id]) foreach (a.wr_out[id][k]) open.push_back(a.wr_out[id][k]);
+    foreach (a.w_q[k]) open.push_back(a.w_q[k]);
+    foreach (open[k])
+    foreach (open[k].record[n])
+    if (open[k].record[n] != null && open[k].record[n].t_done == Never) open[k].record[n].strb = '0;
   endfunction
 
   // A line lost again before it settled gets a new record when renew is set, so that the record
@@ -232,6 +259,7 @@ class tb_home_env;
             last = w;
         end
         if (last == null) continue;
+        if (fallback.allows_after(obs, b, last.t_done)) continue;
         foreach (rec.writes[j]) begin
           chc_write_rec w = rec.writes[j];
           if (!w.strb[b] || w.data[b*8+:8] !== obs.data[b*8+:8]) continue;
@@ -260,8 +288,8 @@ class tb_home_env;
   task reset_all(int unsigned cycles);
     device_resets++;
     @(negedge ctl.clk_i);
-    foreach (links.held[d]) mark_lost(d, model.now + 2000);
     foreach (model.lines[line]) mark_line_lost(line, model.now + 2000, 1);
+    foreach (agent[d]) fallback.forget(d);
     ctl.rst_n = 1'b0;
     foreach (link[d]) link[d].rst_n = 1'b0;
     if (raw_mode) raw.stop();
@@ -275,7 +303,7 @@ class tb_home_env;
   task reset_device(int d, int unsigned cycles);
     device_resets++;
     @(negedge ctl.clk_i);
-    mark_lost(d, model.now + cycles + 2000);
+    lose_device(d);
     link[d].rst_n = 1'b0;
     for (int r = 0; r < Regions; r++) model.owners[d][r] = OwnerHome;
     wait_cycles(cycles);
@@ -450,7 +478,7 @@ class tb_home_env;
     if (!links.quiet(d) && !(raw_mode && d == RawDevice && raw.holding_snoops))
       error($sformatf("link %0d still has messages open after the drain", d));
     @(negedge ctl.clk_i);
-    model.check_pending();
+    check_reads();
   endtask
 
   function void dump_state();
@@ -508,6 +536,8 @@ class tb_home_env;
     $display("COUNT host_writes_checked %0d", links.host_writes_checked);
     $display("COUNT host_order_checked %0d", host_order_checked);
     $display("COUNT lost_reads_skipped %0d", lost_reads_skipped);
+    $display("COUNT reset_alternatives %0d", fallback.alternatives_made);
+    $display("COUNT reads_on_alternatives %0d", fallback.reads_on_alternatives);
   endfunction
 
   function void report();

@@ -1,5 +1,6 @@
 typedef class tb_home_raw;
 typedef class tb_home_memory;
+typedef class tb_home_fallback;
 
 class tb_home_host_write;
   line_t line;
@@ -47,7 +48,12 @@ class tb_home_links;
   tb_home_cfg cfg;
   tb_home_raw raw;
   tb_home_memory memory;
+  tb_home_fallback fallback;
   longint now;
+
+  // +TRACE_LINE=<hex> prints every message, tag write and memory access of one line
+  bit tracing;
+  line_t traced;
 
   // what each position has open with the home
   bit active[Devices];
@@ -139,6 +145,11 @@ class tb_home_links;
     this.ctl = ctl;
     this.host = host;
     foreach (owner_seen[r]) owner_seen[r] = OwnerHome;
+    tracing = $value$plusargs("TRACE_LINE=%h", traced);
+  endfunction
+
+  function void trace(line_t line, string msg);
+    if (tracing && line == traced) $display("trace %h cycle %0d: %s", line, now, msg);
   endfunction
 
   function void error(int d, string msg);
@@ -251,8 +262,14 @@ class tb_home_links;
     for (int b = 0; b < Banks; b++) begin
       tag_obs_t obs = port[d].tag_obs[b];
       longint key;
+      line_state_e was;
       if (obs.valid !== 1'b1) continue;
       key = way_key(b, obs.line, obs.way);
+      was = held[d].exists(obs.line) ? held[d][obs.line] : StI;
+      if (tracing)
+        trace(obs.line, $sformatf("device %0d tag %s to %s", d, was.name(), obs.state.name()));
+      if (fallback != null && obs.state inside {StE, StM} && !(was inside {StE, StM}))
+        fallback.took(d, obs.line, now);
       if (obs.state == StP) dirty_left[d].delete(obs.line);
       if (ways[d].exists(key)) begin
         line_t old = ways[d][key].line;
@@ -340,8 +357,11 @@ class tb_home_links;
     if (l.fdat_credit === 1'b1) fdat_credits[d]++;
     if (l.snp_credit === 1'b1) snp_credits[d]++;
 
-    if (l.req_valid === 1'b1) take_req(d, l.req_msg, l.edat_valid === 1'b1);
+    if (l.req_valid === 1'b1) take_req(d, l.req_msg, l.edat_valid === 1'b1, l.edat_msg);
     if (l.srsp_valid === 1'b1) take_srsp(d, l.srsp_msg);
+    if (tracing && l.fdat_valid === 1'b1 && requests[d].exists(int'(l.fdat_msg.tag)))
+      trace(requests[d][int'(l.fdat_msg.tag)].line,
+            $sformatf("home sends fill data %s to device %0d", line_head(l.fdat_msg.data), d));
     if (l.rsp_valid === 1'b1) take_rsp(d, l.rsp_msg);
     if (l.fdat_valid === 1'b1) begin
       if (fdat_credits[d] <= 0) error(d, "FDAT sent without a credit from the device");
@@ -352,11 +372,17 @@ class tb_home_links;
   endfunction
 
   // a DirtyEvict without its data beat is dropped by the home and never answered
-  function void take_req(int d, req_msg_t req, bit with_edat);
+  function void take_req(int d, req_msg_t req, bit with_edat, dat_msg_t edat);
     int tag = int'(req.tag);
     req_count[d][int'(req.op)]++;
+    if (tracing && req.op <= ReqDirtyEvict)
+      trace(req.addr, $sformatf("device %0d sends %s (tag %0d)%s", d, req.op.name(), tag,
+                                with_edat ? {" with ", line_head(edat.data)} : ""));
     if (req.op == ReqDirtyEvict && !with_edat) return;
-    if (req.op == ReqDirtyEvict) dirty_left[d].delete(req.addr);
+    if (req.op == ReqDirtyEvict) begin
+      dirty_left[d].delete(req.addr);
+      if (fallback != null) fallback.sent_data(d, req.addr, edat.data, '1, now, "DirtyEvict");
+    end
     case (req.op)
       ReqRdShared, ReqRdOwn: begin
         req_rec_t r;
@@ -403,9 +429,16 @@ class tb_home_links;
     if (srsp.has_data) srsp_data[d]++;
     srsp_sent[d]++;
     if (!snoops[d].exists(tag)) return;
+    if (tracing)
+      trace(snoops[d][tag].line, $sformatf("device %0d answers %s %s%s", d,
+                                           snoops[d][tag].op.name(), srsp.op.name(),
+                                           srsp.has_data ? {" with ", line_head(srsp.data)} : ""));
     if (srsp.has_data) begin
       dirty_left[d].delete(snoops[d][tag].line);
       srsp_data_held[d][snoops[d][tag].line] = 1;
+      if (fallback != null)
+        fallback.sent_data(d, snoops[d][tag].line, srsp.data, '1, now,
+                           $sformatf("%s answer to %s", srsp.op.name(), snoops[d][tag].op.name()));
     end
     if (snoop_of[d].exists(snoops[d][tag].line) && snoop_of[d][snoops[d][tag].line] == tag)
       snoop_of[d].delete(snoops[d][tag].line);
@@ -425,6 +458,9 @@ class tb_home_links;
         end
         r = requests[d][tag];
         requests[d].delete(tag);
+        if (tracing)
+          trace(r.line, $sformatf("home sends %s %s to device %0d for %s (tag %0d)",
+                                  rsp.op.name(), rsp.grant.name(), d, r.op.name(), tag));
         if (rsp.op == RspGoErr) begin
           go_err_count[d]++;
           last_go_err[d][r.line] = now;
@@ -456,6 +492,9 @@ class tb_home_links;
         end
         r = evictions[d][tag];
         evictions[d].delete(tag);
+        if (tracing)
+          trace(r.line, $sformatf("home sends WbAck to device %0d for %s (tag %0d)", d,
+                                  r.op.name(), tag));
         if (eviction_of[d].exists(r.line) && eviction_of[d][r.line] == tag)
           eviction_of[d].delete(r.line);
       end
@@ -571,6 +610,8 @@ class tb_home_links;
     s.line = snp.addr;
     s.op = snp_op_e'(snp.op);
     s.sent = now;
+    if (tracing)
+      trace(snp.addr, $sformatf("home sends %s to device %0d (tag %h)", s.op.name(), d, tag));
     snoops[d][tag] = s;
     if (watched.exists(snp.addr)) snoop_history[snp.addr].push_back('{dev: d, op: s.op, sent: now});
     snoop_of[d][snp.addr] = tag;

@@ -32,7 +32,10 @@ class tb_home_memory;
   chc_bhome_pkg::chc_mem mem;
   chc_model model;
   tb_home_cfg cfg;
+  tb_home_fallback fallback;
   longint now;
+  bit tracing;
+  line_t traced;
 
   write_t aw_q[Ports][$];
   axi_w_t w_q[Ports][$];
@@ -85,6 +88,7 @@ class tb_home_memory;
     this.model = model;
     this.home_vif = home_vif;
     this.dev_vif = dev_vif;
+    tracing = $value$plusargs("TRACE_LINE=%h", traced);
     for (int s = 0; s < Slices; s++) begin
       home_vif.aw_ready[s] = 1'b0;
       home_vif.w_ready[s]  = 1'b0;
@@ -108,6 +112,10 @@ class tb_home_memory;
   function string port_name(int port);
     return port < Slices ? $sformatf("home memory port %0d", port) :
         $sformatf("hbm master of device %0d", port - Slices);
+  endfunction
+
+  function void trace(line_t line, string msg);
+    if (tracing && line == traced) $display("trace %h cycle %0d: %s", line, now, msg);
   endfunction
 
   function void error(string msg);
@@ -272,6 +280,8 @@ class tb_home_memory;
     end
     if (r.resp != RespOkay) read_errors++;
     r.data = r.resp == RespOkay ? mem.read(line) : '0;
+    if (tracing)
+      trace(line, $sformatf("%s reads (id %0d) %s", port_name(port), id, line_head(r.data)));
     reads[port]++;
     if (port < Slices) ar_time[line] = now;
     r_q[port].push_back(r);
@@ -335,8 +345,13 @@ class tb_home_memory;
       end else if (cfg.mem_wr_err_pct != 0 && $urandom_range(99) < cfg.mem_wr_err_pct) begin
         w.resp = RespSlvErr;
       end
+      if (tracing)
+        trace(w.line, $sformatf("%s writes (id %0d) %s strobe %h, %s", port_name(port), w.id,
+                                line_head(beat.data), beat.strb, w.resp.name()));
       if (w.resp == RespOkay) begin
         mem.write(w.line, beat.data, beat.strb);
+        if (port >= Slices && fallback != null)
+          fallback.sent_data(port - Slices, w.line, beat.data, beat.strb, now, "memory write");
       end else begin
         write_errors++;
         failed_writes.push_back(w.line);
@@ -372,12 +387,14 @@ class tb_home_memory;
 
   function void b_taken(int port);
     write_t w = b_cur[port];
+    if (tracing) trace(w.line, $sformatf("%s takes B (id %0d)", port_name(port), w.id));
     forget_write(w.line, port, w.id);
     b_busy[port] = 0;
   endfunction
 
   function void r_taken(int port);
     read_t r = r_cur[port];
+    if (tracing) trace(r.line, $sformatf("%s takes R (id %0d)", port_name(port), r.id));
     if (port < Slices) r_time[r.line] = now;
     if (open_reads[port].exists(r.id)) begin
       foreach (open_reads[port][r.id][k])

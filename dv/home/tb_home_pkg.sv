@@ -9,6 +9,7 @@ package tb_home_pkg;
 
   `include "tb_home_cfg.svh"
   `include "tb_home_index.svh"
+  `include "tb_home_fallback.svh"
   `include "tb_home_memory.svh"
   `include "tb_home_apb.svh"
   `include "tb_home_links.svh"

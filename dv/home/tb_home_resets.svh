@@ -242,7 +242,7 @@ class tb_home_test_first_cycle extends tb_home_test;
     bit slverr;
     env.dirty_line(d, line);
     @(negedge env.ctl.clk_i);
-    env.mark_lost(d, env.model.now + 3000);
+    env.lose_device(d);
     env.device_resets++;
     env.link[d].rst_n = 1'b0;
     env.wait_cycles(20);
