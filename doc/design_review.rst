@@ -237,6 +237,109 @@ in line with the fix.
      - Top-level run ``top.flip_window`` (accesses to both kinds of line complete during the flip
        and are not evicted, and ``FLIP_COUNT`` holds only the region's lines). Bank unit run
        ``bank.flush`` and tracker and table unit runs ``trk.random`` (lines of another window).
+   * - DR-20
+     - The home withholds WbAck, and bank 0's read misses fill the table. Four misses waiting
+       for an entry fill the bank's replay queue, so the bank takes no new operation, hits
+       included. The port judges only the head beat of its one read stream and one write stream
+       by that beat's bank, so the waiting head miss also holds every later beat of banks 1 to 3.
+       Hits of every bank wait until a WbAck arrives.
+     - high
+     - The bank has a read input queue and a write input queue with their own ready signals.
+       Rejected reads wait in a read park of 128 places, one per read slot, and only writes in
+       the replay queue, so only writes need replay room. The port keeps a read queue and a
+       write queue per bank, so a read never waits behind a stalled bank or a write.
+     - Top-level runs ``top.table_full_hits`` and ``top.table_full_write_hits`` and their
+       ``top16`` twins (table filled by misses of bank 0 with WbAck withheld, hits of all four
+       banks within 64 cycles), bank unit run ``bank.park_hits``.
+
+
+Read park
+=========
+
+The read park and the split of the bank and port queues (DR-20) were reviewed in the same way
+before they were finished, against the requirements, the plan and the interface. The reading
+worked reads and writes that meet on one line, full queues, flips, resets and the budgets, and
+recomputed the streaming figure with a cycle model of the trackers, table and read slots.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-21
+     - The table is full and WbAck withheld. Read A waits for an entry at the head of the park.
+       Read B of line X waits behind it because X's miss has five beats already. X fills and B
+       is now a hit, but only the head is judged, so B waits until a WbAck arrives.
+     - high
+     - A fill or an invalidation in S2 of the bank wakes every parked read that waits for a
+       table entry or a fill, the head included, so the head retries and B follows it.
+     - Top-level run ``top.table_full_joined_read`` and its ``top16`` twin.
+   * - DR-22
+     - The table is full. Read R of line X waits for an entry in a set of dirty lines. A SnpInv
+       turns a way of that set to I, which R could take without an eviction, but R waits for
+       the table spare until a WbAck arrives.
+     - high
+     - The same wake: a read waiting for a table entry also leaves once a fill or an
+       invalidation has passed S2 of its bank.
+     - Top-level run ``top.table_full_invalidated`` and its ``top16`` twin.
+   * - DR-23
+     - Every tracker is busy and new misses stream into bank 0. When the spare is refilled,
+       a new read already in S1 or S2 takes it ahead of the parked read that waited for it, and
+       this can repeat.
+     - medium
+     - A park head that leaves on its spare goes ahead of new operations in S0. Operations
+       already in S1 and S2 can still take the spare first, which is listed as a known issue.
+     - Top-level runs ``top.stream_miss_read`` and ``top.stream_miss_write``.
+   * - DR-24
+     - With reads no longer held at the port behind a full replay queue, over-driven read misses
+       hold read slots in the park while every tracker is busy, and per-ID R order keeps
+       answered reads in their slots. A cycle model gave 0.40 lines per cycle with one ID.
+     - high
+     - While four parked reads of a bank wait for trackers, the bank's read input signals no
+       room, so new reads wait at the port as before.
+     - Top-level runs ``top.stream_miss_read`` and ``top.stream_miss_write``.
+   * - DR-25
+     - Eleven reads of one line wait for its miss, which waits for the line's WbAck. Every fill of
+       the bank wakes them all, each retry fails, and the park outranks new operations, so the
+       bank takes no new work while they retry.
+     - medium
+     - A park head that a change of the tags woke alternates with new operations in S0.
+     - Bank unit run ``bank.park_hits`` and top-level runs ``top.table_full_*``.
+   * - DR-26
+     - Issue picks round robin over eight queues, so beat 1 of a burst could take an earlier
+       read slot than beat 0 and return first.
+     - none
+     - No fault in the design. The read slot and the ID's order are taken at the take stage in
+       beat order, before the beat enters a bank queue.
+     - Every top-level run checks R order per ID.
+   * - DR-27
+     - The table is full and WbAck withheld. Four write misses of bank 0 fill the replay queue,
+       seven more write beats of bank 0 fill the bank's and the port's write queues, and the
+       next write beat holds the in-order W channel, so writes of other banks wait.
+     - medium
+     - No fix. W beats carry no ID and must be taken in order, so a bound is kept, and the
+       interface states it (Cluster port, Ready behaviour).
+     - Top-level run ``top.table_full_write_hits`` (read hits of every bank go on while the
+       write misses wait).
+   * - DR-28
+     - The interface said that beats of one line reach the cache in AR order among the reads, so
+       of the reads of a failed miss the earlier ones joined. A parked read can now pass a later
+       one.
+     - low
+     - The interface states that order for writes only. Read beats of one line can reach the
+       cache in any order.
+     - Top-level runs ``top.err_*`` (failed misses with beats that join).
+   * - DR-29
+     - The park's RAM could be read at the word it writes in the same cycle, which returns
+       undefined data.
+     - none
+     - No fault in the design. The park is built on the FIFO primitive, which loads its head
+       from the push while its RAM part is empty and never reads the word being written.
+     - Unit runs ``prims.fifo``.
 
 
 Home agent

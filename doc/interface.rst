@@ -422,8 +422,19 @@ all 128 write-burst entries in use; a slot is freed when its R beat enters the p
 buffer and an entry when its B does, so a master can have more beats and bursts outstanding than
 that) and while a flip holds a burst at its channel. A burst held at the head of a channel also
 holds the bursts behind it. While all 64 trackers are busy, misses wait, and whether hits wait
-behind them is free. The master must accept R and B in finite time, although a held R or B does
-not stop the block from answering snoops.
+behind them is free.
+
+A miss that waits for a table entry, for example while the home withholds WbAck, waits inside the
+cache. A read miss that waits there holds up no other beat, so hits, fills and snoops of every
+bank go on. While four read misses of one bank wait for trackers, that bank takes no further read
+beats, and because read beats are taken in order, the read channel then waits as well. Write
+beats of one bank queue behind write misses of that bank that wait for a tracker or a table entry,
+four of them at most. Once seven more write beats of that bank have queued, the W channel waits,
+because W beats are taken in order, so later write beats of every bank wait too, while read beats
+go on.
+
+The master must accept R and B in finite time, although a held R or B does not stop the block
+from answering snoops.
 
 In reset and until the init walk ends, ``s_aw_ready_o``, ``s_w_ready_o`` and ``s_ar_ready_o``
 are low and no R or B is sent.
@@ -1112,9 +1123,9 @@ the order is free, either order is correct and a checker must accept both.
      - The failed miss is completed in one step, which answers SLVERR to the beat that started it
        and to every beat that joined it (five beats at most) and returns the way to I. A beat of
        the line that reaches the cache after that step, or finds the five places taken, starts a
-       new miss and gets the outcome of that miss. Beats of one line reach the cache in the order
-       in which the port accepted their ARs or W beats, so among the reads, and among the writes,
-       the beats that joined come before those that did not. A beat answered before the GO_ERR
+       new miss and gets the outcome of that miss. Write beats of one line reach the cache in the
+       order in which the port accepted their W beats, so among the writes the beats that joined
+       come before those that did not. Read beats of one line can reach the cache in any order. A beat answered before the GO_ERR
        is at ``rsp_valid_i`` or the failing R beat is taken did not join. A read beat whose AR,
        or a write beat whose W beat, is accepted after the port has sent an R beat or B that the
        failed miss answered, or after a request for the line (RdShared, RdOwn or HBM read) has

@@ -20,8 +20,8 @@ younger operation always sees the result of an older one.
        return buffer, per-ID response order
    * - Tag pipeline
      - ``chc_bank`` (4)
-     - Input queue, arbiter, tag RAM, tree pseudo-LRU, hazard logic, decide stage, replay queue,
-       response queue
+     - Read and write input queues, arbiter, tag RAM, tree pseudo-LRU, hazard logic, decide
+       stage, replay queue, read park, response queue
    * - Data array
      - ``chc_data_array`` (4)
      - ``Sets`` x 16 lines of 512 bits per bank, read-merge-write datapath
@@ -56,8 +56,18 @@ Cluster port
 The port accepts AR and AW at up to one per cycle each and splits each burst into line
 operations, one per beat. Write beats carry their data and strobes. A write beat with no strobe
 set, a beat of an illegal burst and a beat to a foreign line are completed in the port without a
-bank access. The port issues at most one operation per cycle to the input queue of the addressed
-bank (four entries), and reads and writes alternate when both wait.
+bank access.
+
+The read beats and the write beats form two streams, and the take stage takes at most one beat
+per cycle, alternating between the streams when both can go. A beat is taken only while the port
+queue of its kind for its bank has room, counting a beat of the same kind and bank that is still
+in the owner lookup stage, and while the queue of local completions has room. After the owner
+lookup each beat enters one of eight queues, a read queue and a write queue for each bank. The
+issue stage sends at most one operation per cycle to the banks, round-robin over the queues whose
+bank input queue of the same kind can take it (``op_rd_ready`` and ``op_wr_ready`` of that bank).
+A read therefore never waits behind a write or behind a read of a stalled bank, and a write waits
+only behind writes. The W channel is in order, so a write beat that finds the write queue of its
+bank full holds the later write beats of every bank.
 
 A read beat takes one of 128 slots of the read return buffer when it is issued, and a write burst
 takes one of 128 write-burst entries when its AW is accepted. Responses from the banks arrive on
@@ -83,7 +93,10 @@ Tag pipeline
 ============
 
 Each bank accepts one operation per cycle. Operations are cluster reads and writes, fills,
-snoops, flush steps, init steps and replays.
+snoops, flush steps, init steps, replayed writes and parked reads. A cluster operation enters the
+bank's read or write input queue as ``op_i.write`` selects, and each input queue signals its own
+ready (``op_rd_ready_o``, ``op_wr_ready_o``), which is high once the init walk has ended and while
+that queue is not full.
 
 .. list-table::
    :header-rows: 1
@@ -108,10 +121,46 @@ snoops, flush steps, init steps and replays.
 Arbitration
 -----------
 
-S0 takes, in order of priority, a snoop, a fill, a replay, a flush or init step, and a new
-cluster operation from the input queue. When a snoop and a fill both wait they alternate, so
-neither starves. A new cluster operation enters only while the replay queue has room for all
-cluster operations in S0 to S2, and only if no operation to its line is in the replay queue.
+S0 takes, in order of priority, a snoop or a fill, a write from the replay queue, the head of
+the read park, a flush or init step, and a new cluster operation from the input queues. When a
+snoop and a fill both wait they alternate, so neither starves, and a new read and a new write
+alternate in the same way. The park head and a new cluster operation alternate too, so reads that
+wake together in the park take at most every other slot from new work. Replays, parked reads, fills and new cluster operations each need a
+free place in the response queue.
+
+A new read needs nothing more. A new write enters only while the replay queue has room for
+itself and for every write in S1 and S2 that did not come from the replay queue, and only if no
+write to its line is in the replay queue. The heads of the input queues and of the park, and the
+park head's fill flag, are registers, which keeps the arbitration path short.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Queue
+     - Entries
+     - Contents
+   * - Port read queue, one per bank
+     - 3
+     - Line, local bit, read slot
+   * - Port write queue, one per bank
+     - 3
+     - Line, local bit, write-burst entry, strobes, data
+   * - Bank read input queue
+     - 4
+     - Line, local bit, read slot
+   * - Bank write input queue
+     - 4
+     - Line, local bit, write-burst entry, strobes, data
+   * - Replay queue
+     - 4
+     - Rejected writes with their payload and wait reason
+   * - Read park
+     - 128
+     - Rejected reads with their wait reason
+   * - Response queue
+     - 8
+     - Answers of S4 with their request lists
 
 Decisions for cluster operations
 --------------------------------
@@ -145,23 +194,82 @@ The set compares that select the bypass are made one cycle early, against the se
 hold, so the wide row multiplexer is driven from flops. The data array bypasses the row that S4 writes in the same cycle and the row written one cycle
 earlier.
 
-Replay
-------
+Rejection
+---------
 
-A cluster operation that cannot finish in S2 is rejected into the bank's replay queue without
-changing any state. The reasons are: no spare tracker or table entry, a full secondary list
-(four secondaries), all 16 ways of the set in P, or a busy victim register. The bank counts its
-own evictions in S3 and S4 together with the register's busy flag, so it does not send a victim to
-an occupied register.
-Any younger cluster operation to the same line is rejected too, so a cluster operation never
-passes an older one to its line. The entry gate in S0 guarantees that a rejected operation
-always has a place. The queue replays its head only, and the head keeps its place until it
-completes, so an operation that is rejected again stays at the head and is not counted twice.
+A cluster operation that cannot finish in S2 is rejected without changing any state. The reasons
+are: no spare tracker or table entry, a full secondary list (four secondaries), all 16 ways of the
+set in P, or a busy victim register, and for a write also a write of its line in the replay queue.
+The bank counts its own evictions in S3 and S4 together with the register's busy flag, so it does
+not send a victim to an occupied register. A rejected write goes to the replay queue and a
+rejected read to the read park. Each records why it waits, and it becomes ready again as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Reason
+     - Ready again when
+   * - No spare tracker
+     - The bank's tracker spare is valid.
+   * - No spare table entry
+     - The bank's table spare is valid. A parked read is also ready once a fill or an
+       invalidation has passed S2 of the bank since the rejection.
+   * - Full secondary list, or all ways in P
+     - A fill has passed S2 of the bank since the rejection, and for a parked read also an
+       invalidation.
+   * - Busy victim register
+     - At once.
+   * - A write of its line in the replay queue (writes only)
+     - At once, and it replays after the older writes of its line.
 
 A snoop that cannot finish is rejected back to the snoop engine and keeps its queue entry. The
 reasons are a tracker that has its GO but not its fill, and a dirty table entry whose data has
 not yet been written. The data-in flag is registered, so S2 sees it in the cycle after the victim
 register writes the table data RAM. A rejected snoop does not hold back RSP messages that arrive
+after it.
+
+Replay queue
+------------
+
+The replay queue holds rejected writes with their data and strobes, four at most. An entry is
+ready once its reason has cleared and no older entry of its line is queued, and the oldest ready
+entry is replayed. The entry keeps its place while the write is in the pipeline. If S2 rejects it
+again, its reason is updated in place, and if S2 completes it, the entry is freed. The admission
+rule for new writes in S0 means that a rejected write always finds a place.
+
+Read park
+---------
+
+The read park is a FIFO of 128 places per bank, one per read slot of the port, held in the RAM
+wrapper with a registered head. Every read that S2 rejects, new or replayed from the park, is
+pushed at the tail with its reason. Only the head is judged. It leaves for S0 once its reason has
+cleared, and a head that cannot leave is moved to the tail in the same cycle without a bank pass,
+so a read whose reason has cleared reaches the head within as many cycles as there are reads in
+the park. Every read inside a bank holds one of the port's read slots, so a rejected read always
+finds a place.
+
+A read that waits for a table entry or for a fill sleeps, and a sleep flag is kept per place in
+flops. A fill or an invalidation (a snoop, a flush step or a failed fill writing a way to I) in S2
+of the bank wakes every parked read in the following cycle, because either can make the read's
+line a hit or give it a way that needs no eviction. A read that waits for a table entry also
+leaves while the table spare is valid. A read that waits for a tracker leaves only while the
+tracker spare is valid. The head's copy of its sleep flag is registered.
+
+While four or more parked reads wait for trackers, the bank's read input signals no room, so new
+reads wait at the port as they did behind a full replay queue. Every tracker is busy then, and
+parked reads would otherwise hold the read slots that the port's miss stream needs.
+
+Order on one line
+-----------------
+
+Writes to one line take effect in the order in which the bank took them, which is the order in
+which the port accepted their W beats. A new write waits in S0 while a write of its line is in the
+replay queue, S2 rejects a write whose line is queued there, and queued writes of one line replay
+oldest first. Reads are not ordered against writes of their line. The interface leaves the order
+of a read and a write to one line free unless B of the write was sent before the AR of the read
+was accepted, and a write that waits in the bank has not had its B. A read can therefore pass a
+waiting write of its line, and a parked read can return the bytes of a write that the bank took
 after it.
 
 Response queue
@@ -184,7 +292,7 @@ Allocation
 Trackers and table entries are allocated from central free pools. Each bank holds one spare of
 each, taken in S2 and replaced for the next cycle while the pool has a free entry, so a bank can
 allocate in consecutive cycles and S2 does not wait on an allocator. A bank without a spare rejects
-the operation into the replay queue.
+the operation, which waits in the replay queue or the read park until the spare is valid.
 
 
 Miss trackers and fills
@@ -392,6 +500,12 @@ bits per way at 256 sets and 40 bits at 16 sets, because the tag widens as ``Set
      - 8
      - 128 x 512, 1 x 8 of 128x64
      - 8
+   * - Read park
+     - 4
+     - 128 x 52, 1 x 1 of 128x64
+     - 4
+     - 128 x 52, 1 x 1 of 128x64
+     - 4
    * - Response queue data
      - 4
      - 8 x 512, flops
@@ -401,9 +515,9 @@ bits per way at 256 sets and 40 bits at 16 sets, because the tag widens as ``Set
    * - Total
      -
      -
-     - 1,120
+     - 1,124
      -
-     - 144
+     - 148
 
 The pseudo-LRU state (15 bits per set, 3,840 bits per bank at 256 sets) and the owner table
 (3,072 bits) stay in flops. Queue depths inside the port and the banks are set by those units,

@@ -155,6 +155,36 @@ the properties that relate the two units (``WaitOnLiveEntry``, ``WaitWhileInTabl
 and 192 cycles at 64 entries).
 
 
+Full ordering table
+===================
+
+The top-level tests ``table_full_hits`` and ``table_full_write_hits`` (suites ``top`` and
+``top16``) check that a full ordering table stalls only the operations that evict. One instance
+makes every way of 16 sets of bank 0 dirty (15 sets at ``Sets=16``, where the last set holds the
+bank-0 lines that are kept) and reads three other lines in each bank. The home then withholds
+every WbAck while 76 read misses, or 76 full-line write misses, go to the dirty sets. Each test
+requires exactly 61 evictions followed by 2,000 cycles without one, because each of the three
+idle banks keeps a spare table entry, and requires every miss that took an entry to be answered.
+
+While the table is full, each read of the twelve kept lines must return its R within 64 cycles of
+being handed to the cluster master (a hit needs only a few), and no request may be sent for those
+lines. A host read of a kept line in bank 1 and one in bank 0 must each be answered
+within 12 cycles of the SNP. Once the WbAcks are released, every access must complete with the
+data that the scoreboard expects, and all 76 evictions must be acknowledged.
+
+Two more tests start from the same full table, with 15 read misses waiting for an entry.
+``table_full_joined_read`` sends eight single-beat reads with distinct IDs to a new line of the
+kept set of bank 0, whose miss needs no victim, and the home holds the GO of that line for 200
+cycles. Exactly four reads must join the miss, one request must be sent for the line, and every
+read must return its R within 64 cycles after the GO and its data beat have reached the instance,
+before any WbAck is released. In ``table_full_invalidated`` the host writes an M line of a dirty
+set in which a read waits, so the instance answers SnpInv with RspI and data and the way goes to
+I. A waiting read of that set must then send its request and return its R within the home's
+round trip plus 64 cycles of the RspI (75 cycles at the default latency), again with every WbAck
+withheld. The set is chosen so that no older read of the same ID holds back the R of its waiting
+reads, and the run must end with 75 evictions, all acknowledged.
+
+
 Gate-level simulation
 =====================
 

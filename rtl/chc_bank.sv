@@ -11,10 +11,11 @@ module chc_bank
     input  logic rst_ni,
     output logic init_done_o,
 
-    // cluster operations
+    // cluster operations, each into the input queue that op_i.write selects
     input  logic   op_valid_i,
     input  cl_op_t op_i,
-    output logic   op_ready_o,
+    output logic   op_rd_ready_o,
+    output logic   op_wr_ready_o,
 
     // responses
     output logic    rsp_valid_o,
@@ -73,28 +74,43 @@ module chc_bank
   set_t init_set_q;
   logic init_done_q;
 
-  // input queue
-  logic in_full;
-  logic in_valid;
-  logic in_pop;
-  cl_op_t in_op;
-  logic [InputCountWidth-1:0] in_count;
+  // input queues
+  cl_read_t rd_in_push_op;
+  logic rd_in_full;
+  logic rd_in_valid;
+  logic rd_in_pop;
+  cl_read_t rd_in_op;
+  logic [InputCountWidth-1:0] rd_in_count;
+  logic wr_in_full;
+  logic wr_in_valid;
+  logic wr_in_pop;
+  cl_op_t wr_in_op;
+  logic [InputCountWidth-1:0] wr_in_count;
 
   // S0
   logic snp_req;
   logic fill_req;
   logic replay_req;
+  logic park_req;
   logic flush_req;
+  logic rd_new_req;
+  logic wr_new_req;
   logic new_req;
   logic pick_snp;
   logic pick_fill;
   logic pick_replay;
+  logic pick_park;
   logic pick_flush;
   logic pick_init;
   logic pick_new;
-  logic [5:0] picks;
+  logic pick_read;
+  logic pick_write;
+  logic [7:0] picks;
   logic s0_fire;
   logic prefer_fill_q;
+  logic prefer_write_q;
+  logic prefer_new_q;
+  logic new_can;
   op_ctl_t s0_op;
   logic hold;
   logic advance;
@@ -143,7 +159,22 @@ module chc_bank
   logic replay_alloc;
   logic replay_rearm;
   logic replay_retire;
+  logic s2_write_queued;
   logic s2_has_line;
+
+  // read park
+  logic park_head_valid;
+  logic park_head_ready;
+  logic park_head_spare;
+  cl_read_t park_head_op;
+  cl_read_t park_push_op;
+  logic park_push;
+  logic [ParkCountWidth-1:0] park_count;
+  logic [ParkCountWidth-1:0] park_trk_count;
+  logic park_trk_full;
+  logic park_wake_q;
+  logic park_deep;
+  logic s2_read_done;
 
   // S4 data
   data_t old_row;
@@ -152,7 +183,7 @@ module chc_bank
   logic victim_room;
   tag_obs_t tag_obs_q;
 
-  // init walk and input queue
+  // init walk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_active_q <= 1'b1;
@@ -171,22 +202,41 @@ module chc_bank
     end
   end
 
-  assign init_done_o = init_done_q;
-  assign op_ready_o  = init_done_q && !in_full;
+  assign init_done_o   = init_done_q;
+  assign op_rd_ready_o = init_done_q && !rd_in_full && !park_trk_full;
+  assign op_wr_ready_o = init_done_q && !wr_in_full;
+
+  // input queues
+  assign rd_in_push_op = '{line: op_i.line, local_line: op_i.local_line, idx: op_i.idx};
+
+  chc_fifo #(
+      .Width($bits(cl_read_t)),
+      .Depth(InputDepth)
+  ) u_rd_input (
+      .clk_i,
+      .rst_ni,
+      .push_i (op_valid_i && !op_i.write && op_rd_ready_o),
+      .data_i (rd_in_push_op),
+      .full_o (rd_in_full),
+      .pop_i  (rd_in_pop),
+      .valid_o(rd_in_valid),
+      .data_o (rd_in_op),
+      .count_o(rd_in_count)
+  );
 
   chc_fifo #(
       .Width($bits(cl_op_t)),
       .Depth(InputDepth)
-  ) u_input (
+  ) u_wr_input (
       .clk_i,
       .rst_ni,
-      .push_i (op_valid_i && op_ready_o),
+      .push_i (op_valid_i && op_i.write && op_wr_ready_o),
       .data_i (op_i),
-      .full_o (in_full),
-      .pop_i  (in_pop),
-      .valid_o(in_valid),
-      .data_o (in_op),
-      .count_o(in_count)
+      .full_o (wr_in_full),
+      .pop_i  (wr_in_pop),
+      .valid_o(wr_in_valid),
+      .data_o (wr_in_op),
+      .count_o(wr_in_count)
   );
 
   // S0 arbitration
@@ -200,12 +250,13 @@ module chc_bank
   assign hold = s1_valid_q && s2_valid_q && (s1_set == s2_set);
   assign advance = !hold;
 
+  // only writes are rejected into the replay queue
   always_comb begin
     replay_claim = replay_count + ReplayCountWidth'(1'b1);
-    if (s1_valid_q && (s1_q.kind == OpCluster) && !s1_q.replay) begin
+    if (s1_valid_q && (s1_q.kind == OpCluster) && s1_q.write && !s1_q.replay) begin
       replay_claim = replay_claim + ReplayCountWidth'(1'b1);
     end
-    if (s2_valid_q && (s2_q.kind == OpCluster) && !s2_q.replay) begin
+    if (s2_valid_q && (s2_q.kind == OpCluster) && s2_q.write && !s2_q.replay) begin
       replay_claim = replay_claim + ReplayCountWidth'(1'b1);
     end
   end
@@ -217,22 +268,39 @@ module chc_bank
   assign fill_req = init_done_q && fill_i.valid && rsp_room &&
       !(s1_valid_q && (s1_set == fill_set));
   assign replay_req = replay_head_valid && rsp_room;
+  assign park_req = park_head_ready && rsp_room;
   assign flush_req = init_done_q && flush_i.valid;
-  assign new_req = init_done_q && in_valid && rsp_room && replay_room && !replay_probe_hit[0];
+
+  // a write waits for replay room and behind a queued write of its line, a read for neither
+  assign rd_new_req = init_done_q && rd_in_valid && rsp_room;
+  assign wr_new_req = init_done_q && wr_in_valid && rsp_room && replay_room && !replay_probe_hit[0];
+  assign new_req = rd_new_req || wr_new_req;
 
   assign pick_snp = snp_req && !(fill_req && prefer_fill_q);
   assign pick_fill = fill_req && !pick_snp;
   assign pick_replay = replay_req && !snp_req && !fill_req;
-  assign pick_init = init_active_q && !snp_req && !fill_req && !replay_req;
-  assign pick_flush = flush_req && !init_active_q && !snp_req && !fill_req && !replay_req;
-  assign pick_new = new_req && !init_active_q && !snp_req && !fill_req && !replay_req && !flush_req;
+  // a park head that a change of the tags woke alternates with new operations, so parked reads
+  // that all wake at once do not shut out hits. a head that leaves on its spare goes first, which
+  // keeps the spares in arrival order
+  assign new_can = new_req && !init_active_q && !flush_req;
+  assign pick_park = park_req && !snp_req && !fill_req && !replay_req &&
+      !(new_can && prefer_new_q && !park_head_spare);
+  assign pick_init = init_active_q && !snp_req && !fill_req && !replay_req && !park_req;
+  assign pick_flush = flush_req && !init_active_q && !snp_req && !fill_req && !replay_req &&
+      !park_req;
+  assign pick_new = new_can && !snp_req && !fill_req && !replay_req && !pick_park;
+  assign pick_write = pick_new && wr_new_req && (!rd_new_req || prefer_write_q);
+  assign pick_read = pick_new && !pick_write;
 
-  assign picks = {pick_snp, pick_fill, pick_replay, pick_init, pick_flush, pick_new};
+  assign picks = {
+    pick_snp, pick_fill, pick_replay, pick_park, pick_init, pick_flush, pick_read, pick_write
+  };
   assign s0_fire = advance && (picks != '0);
   assign snp_take_o = pick_snp && advance;
   assign fill_take_o = pick_fill && advance;
   assign flush_take_o = pick_flush && advance;
-  assign in_pop = pick_new && advance;
+  assign rd_in_pop = pick_read && advance;
+  assign wr_in_pop = pick_write && advance;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -241,6 +309,22 @@ module chc_bank
       prefer_fill_q <= 1'b1;
     end else if (fill_take_o) begin
       prefer_fill_q <= 1'b0;
+    end
+  end
+
+  // new reads and writes alternate while both can go
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefer_write_q <= 1'b0;
+      prefer_new_q   <= 1'b0;
+    end else begin
+      if (pick_new && advance) begin
+        prefer_write_q <= pick_read;
+        prefer_new_q   <= 1'b0;
+      end
+      if (pick_park && advance) begin
+        prefer_new_q <= 1'b1;
+      end
     end
   end
 
@@ -264,6 +348,11 @@ module chc_bank
       s0_op.line = replay_head_op.line;
       s0_op.local_line = replay_head_op.local_line;
       s0_op.idx = replay_head_op.idx;
+    end else if (pick_park) begin
+      s0_op.kind = OpCluster;
+      s0_op.line = park_head_op.line;
+      s0_op.local_line = park_head_op.local_line;
+      s0_op.idx = park_head_op.idx;
     end else if (pick_init) begin
       s0_op.kind = OpInit;
       s0_op.line = set_line(init_set_q);
@@ -271,12 +360,17 @@ module chc_bank
       s0_op.kind   = OpFlush;
       s0_op.line   = set_line(set_t'(flush_i.set));
       s0_op.region = flush_i.region;
+    end else if (pick_write) begin
+      s0_op.kind = OpCluster;
+      s0_op.write = wr_in_op.write;
+      s0_op.line = wr_in_op.line;
+      s0_op.local_line = wr_in_op.local_line;
+      s0_op.idx = wr_in_op.idx;
     end else begin
       s0_op.kind = OpCluster;
-      s0_op.write = in_op.write;
-      s0_op.line = in_op.line;
-      s0_op.local_line = in_op.local_line;
-      s0_op.idx = in_op.idx;
+      s0_op.line = rd_in_op.line;
+      s0_op.local_line = rd_in_op.local_line;
+      s0_op.idx = rd_in_op.idx;
     end
   end
 
@@ -296,8 +390,8 @@ module chc_bank
   always_ff @(posedge clk_i) begin
     if (advance) begin
       s1_q <= s0_op;
-      s1_data_q <= in_op.data;
-      s1_strb_q <= in_op.strb;
+      s1_data_q <= wr_in_op.data;
+      s1_strb_q <= wr_in_op.strb;
       s2_q <= s1_q;
       s2_lookup_q <= s1_lookup;
       s2_data_q <= s1_data;
@@ -340,7 +434,7 @@ module chc_bank
       .op_i         (s2_q),
       .strb_i       (s2_strb_q),
       .lookup_i     (s2_lookup_q),
-      .queued_line_i(replay_probe_hit[1]),
+      .queued_line_i(s2_write_queued),
       .trk_match_i,
       .trk_spare_i,
       .wbt_match_i,
@@ -354,7 +448,11 @@ module chc_bank
   );
 
   assign s2_has_line = s2_q.kind inside {OpCluster, OpFill, OpSnoop};
-  assign replay_alloc = decision.reject && !s2_q.replay;
+
+  // same-line order binds writes only, so a read passes the queued writes of its line
+  assign s2_write_queued = replay_probe_hit[1] && s2_q.write;
+
+  assign replay_alloc = decision.reject && s2_q.write && !s2_q.replay;
   assign replay_rearm = decision.reject && s2_q.replay;
   assign replay_retire = s2_valid_q && (s2_q.kind == OpCluster) && s2_q.replay && !decision.reject;
 
@@ -387,10 +485,55 @@ module chc_bank
       .trk_spare_valid_i(trk_spare_i.valid),
       .wbt_spare_valid_i(wbt_spare_i.valid),
       .fill_done_i      (s2_valid_q && (s2_q.kind == OpFill)),
-      .probe_line_i     ({s2_q.line, in_op.line}),
+      .probe_line_i     ({s2_q.line, wr_in_op.line}),
       .probe_hit_o      (replay_probe_hit),
       .count_o          (replay_count)
   );
+
+  // every read rejected in S2, new or from the park, goes to the park's tail
+  assign park_push = decision.reject && !s2_q.write;
+  assign park_push_op = '{line: s2_q.line, local_line: s2_q.local_line, idx: s2_q.idx};
+
+  chc_bank_park u_park (
+      .clk_i,
+      .rst_ni,
+      .push_i           (park_push),
+      .push_op_i        (park_push_op),
+      .wait_tracker_i   (decision.wait_tracker),
+      .wait_table_i     (decision.wait_table),
+      .wait_fill_i      (decision.wait_fill),
+      .head_valid_o     (park_head_valid),
+      .head_ready_o     (park_head_ready),
+      .head_spare_o     (park_head_spare),
+      .head_op_o        (park_head_op),
+      .pop_i            (pick_park && advance),
+      .trk_spare_valid_i(trk_spare_i.valid),
+      .wbt_spare_valid_i(wbt_spare_i.valid),
+      .wake_i           (park_wake_q),
+      .count_o          (park_count),
+      .trk_count_o      (park_trk_count)
+  );
+
+  // a fill or an invalidation in S2 can turn a parked read into a hit or free it a way. the
+  // wake is registered, which only wakes a read that has already seen the change once more
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_wake_q <= 1'b0;
+    end else begin
+      park_wake_q <= s2_valid_q && ((s2_q.kind == OpFill) ||
+                                    (decision.tag_write.valid && !decision.tag_write.init &&
+                                     (decision.tag_write.state == StI)));
+    end
+  end
+
+  // once four reads wait for trackers, new reads wait at the port, because more parked reads
+  // would hold read slots that a miss stream needs. every tracker is busy then, and the
+  // interface leaves free whether hits wait behind misses
+  assign park_trk_full = park_trk_count >= ParkCountWidth'(ReplayDepth);
+
+  // more reads wait than the replay queue could have held
+  assign park_deep = park_count > ParkCountWidth'(ReplayDepth);
+  assign s2_read_done = s2_valid_q && (s2_q.kind == OpCluster) && !s2_q.write && !decision.reject;
 
   // S2 to S4
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -474,7 +617,7 @@ module chc_bank
   ) u_rspq (
       .clk_i,
       .rst_ni,
-      .reserve_i   (s0_fire && (pick_fill || pick_replay || pick_new)),
+      .reserve_i   (s0_fire && (pick_fill || pick_replay || pick_park || pick_new)),
       .release_i   (s2_valid_q && decision.release_rsp),
       .room_o      (rsp_room),
       .push_i      (s4_valid_q && s4_q.rsp),
@@ -491,10 +634,13 @@ module chc_bank
   `CHC_ASSERT(SnoopTakeOffered, snp_take_o |-> snp_i.valid)
   `CHC_ASSERT(FillTakeOffered, fill_take_o |-> fill_i.valid)
   `CHC_ASSERT(FlushTakeOffered, flush_take_o |-> flush_i.valid)
-  `CHC_ASSERT(InputPopValid, in_pop |-> in_valid)
-  `CHC_ASSERT(InputCountInRange, in_count <= InputCountWidth'(InputDepth))
-  `CHC_ASSERT(NothingBeforeInit,
-              (snp_take_o || fill_take_o || flush_take_o || op_ready_o) |-> init_done_q)
+  `CHC_ASSERT(ReadInputPopValid, rd_in_pop |-> rd_in_valid)
+  `CHC_ASSERT(WriteInputPopValid, wr_in_pop |-> wr_in_valid)
+  `CHC_ASSERT(ReadInputCountInRange, rd_in_count <= InputCountWidth'(InputDepth))
+  `CHC_ASSERT(WriteInputCountInRange, wr_in_count <= InputCountWidth'(InputDepth))
+  `CHC_ASSERT(
+      NothingBeforeInit,
+      (snp_take_o || fill_take_o || flush_take_o || op_rd_ready_o || op_wr_ready_o) |-> init_done_q)
   `CHC_ASSERT(InitDoneStays, init_done_q |=> init_done_q)
   `CHC_ASSERT(OnePick, $onehot0(picks))
   `CHC_ASSERT(FillBufferReadTimed, fbuf_rd_o.valid |-> $past(fill_take_o, 3))
@@ -504,12 +650,19 @@ module chc_bank
   `CHC_ASSERT(HoldOneCycle, hold |=> !hold)
   `CHC_ASSERT(FillNeverHeld, hold |-> (s1_q.kind != OpFill))
   `CHC_ASSERT(ReplayNeverOverflows, replay_claim <= ReplayCountWidth'(ReplayDepth + 1))
+  `CHC_ASSERT(ReadNeverReplayed, park_push |-> !s2_q.replay)
   `CHC_ASSERT(LineInBank, s2_valid_q && s2_has_line |-> (32'(line_bank(s2_q.line)) == BankIndex))
-  `CHC_ASSERT_KNOWN(TakesKnown, {snp_take_o, fill_take_o, flush_take_o, op_ready_o})
+  `CHC_ASSERT_KNOWN(TakesKnown, {
+                    snp_take_o, fill_take_o, flush_take_o, op_rd_ready_o, op_wr_ready_o})
   `CHC_ASSERT_KNOWN(ResultsKnown, {snp_result_o.valid, victim_o.valid, flush_result_o.valid,
                                    fbuf_rd_o.valid, tag_obs_o.valid})
   `CHC_ASSERT_KNOWN(SearchKnown, {trk_search_o.valid, wbt_search_o.valid})
   `CHC_COVER(SameSetHold, hold)
   `CHC_COVER(SnoopAndFillMeet, snp_req && fill_req)
+  `CHC_COVER(ReadWriteAlternate, rd_new_req && wr_new_req && pick_new)
+  `CHC_COVER(ReadPassesQueuedWrite, s2_read_done && replay_probe_hit[1])
+  `CHC_COVER(ReadPassesParkedRead, rd_in_pop && park_head_valid && !park_head_ready)
+  `CHC_COVER(ReadPassesHeldWrite, rd_in_pop && wr_in_valid && !wr_new_req)
+  `CHC_COVER(HitBesideDeepPark, s2_read_done && decision.late.rsp && park_deep)
 
 endmodule

@@ -9,8 +9,14 @@ package chc_bank_pkg;
   localparam int unsigned RspQueueDepth = 8;
   localparam int unsigned PlruWidth = Ways - 1;
 
+  // every read in a bank holds one of the port's read slots, so the park never overflows
+  localparam int unsigned ParkDepth = ReadSlots;
+  localparam int unsigned ParkPlaceWidth = $clog2(ParkDepth);
+  localparam int unsigned ParkCountWidth = $clog2(ParkDepth + 1);
+
   typedef logic [ReplaySlotWidth-1:0] replay_slot_t;
   typedef logic [PlruWidth-1:0] plru_t;
+  typedef logic [ParkPlaceWidth-1:0] park_place_t;
 
   typedef enum logic [2:0] {
     OpCluster = 3'd0,
@@ -27,6 +33,20 @@ package chc_bank_pkg;
     logic  local_line;
     slot_t idx;
   } cl_ctl_t;
+
+  // read operation, which carries no payload
+  typedef struct packed {
+    line_t line;
+    logic  local_line;
+    slot_t idx;
+  } cl_read_t;
+
+  // the wait for a fill is kept per place in flops, outside the entry
+  typedef struct packed {
+    cl_read_t op;
+    logic wait_tracker;
+    logic wait_table;
+  } park_entry_t;
 
   // flush and init steps carry their set in the set bits of line
   typedef struct packed {

@@ -96,7 +96,8 @@ module chc_dcc
   logic blk_port_drained;
   logic [Banks-1:0] op_valid;
   cl_op_t op;
-  logic [Banks-1:0] op_ready;
+  logic [Banks-1:0] op_rd_ready;
+  logic [Banks-1:0] op_wr_ready;
   logic [Banks-1:0] rsp_valid;
   cl_rsp_t [Banks-1:0] rsp;
   logic [Banks-1:0] rsp_ready;
@@ -223,7 +224,8 @@ module chc_dcc
       .blk_drained_o(blk_port_drained),
       .op_valid_o   (op_valid),
       .op_o         (op),
-      .op_ready_i   (op_ready),
+      .op_rd_ready_i(op_rd_ready),
+      .op_wr_ready_i(op_wr_ready),
       .rsp_valid_i  (rsp_valid),
       .rsp_i        (rsp),
       .rsp_ready_o  (rsp_ready)
@@ -239,7 +241,8 @@ module chc_dcc
         .init_done_o   (bank_init_done[bank]),
         .op_valid_i    (op_valid[bank]),
         .op_i          (op),
-        .op_ready_o    (op_ready[bank]),
+        .op_rd_ready_o (op_rd_ready[bank]),
+        .op_wr_ready_o (op_wr_ready[bank]),
         .rsp_valid_o   (rsp_valid[bank]),
         .rsp_o         (rsp[bank]),
         .rsp_ready_i   (rsp_ready[bank]),

@@ -37,7 +37,8 @@ module chc_port
     // bank input queues
     output logic   [Banks-1:0] op_valid_o,
     output cl_op_t             op_o,
-    input  logic   [Banks-1:0] op_ready_i,
+    input  logic   [Banks-1:0] op_rd_ready_i,
+    input  logic   [Banks-1:0] op_wr_ready_i,
 
     // response bus
     input  logic    [Banks-1:0] rsp_valid_i,
@@ -162,7 +163,8 @@ module chc_port
       .own_owner_i,
       .op_valid_o,
       .op_o,
-      .op_ready_i,
+      .op_rd_ready_i,
+      .op_wr_ready_i,
       .local_valid_o(local_valid),
       .local_write_o(local_write),
       .local_idx_o  (local_idx),

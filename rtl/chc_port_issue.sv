@@ -2,6 +2,7 @@
 
 module chc_port_issue
   import chc_pkg::*;
+  import chc_bank_pkg::cl_read_t;
 #(
     parameter int unsigned QueueDepth = 3,
     parameter int unsigned LocalDepth = 4
@@ -33,7 +34,8 @@ module chc_port_issue
     // bank input queues
     output logic   [Banks-1:0] op_valid_o,
     output cl_op_t             op_o,
-    input  logic   [Banks-1:0] op_ready_i,
+    input  logic   [Banks-1:0] op_rd_ready_i,
+    input  logic   [Banks-1:0] op_wr_ready_i,
 
     // beats completed without a bank access
     output logic  local_valid_o,
@@ -46,6 +48,8 @@ module chc_port_issue
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
   localparam int unsigned LocalCountWidth = $clog2(LocalDepth + 1);
   localparam int unsigned LocalWidth = 2 + SlotWidth;
+  localparam int unsigned Queues = 2 * Banks;
+  localparam int unsigned QueueIdxWidth = $clog2(Queues);
 
   // lookup stage
   logic lookup_valid_q;
@@ -57,12 +61,20 @@ module chc_port_issue
   strb_t lookup_strb_q;
   data_t lookup_data_q;
 
-  logic [Banks-1:0][QueueCountWidth-1:0] queue_count;
-  logic [Banks-1:0] queue_valid;
-  cl_op_t [Banks-1:0] queue_head;
-  logic [Banks-1:0] queue_push;
-  logic [Banks-1:0] queue_pop;
-  logic [Banks-1:0] queue_room;
+  // per bank a read queue and a write queue
+  cl_read_t lookup_read;
+  logic [Banks-1:0][QueueCountWidth-1:0] rd_count;
+  logic [Banks-1:0] rd_queue_valid;
+  cl_read_t [Banks-1:0] rd_head;
+  logic [Banks-1:0] rd_push;
+  logic [Banks-1:0] rd_pop;
+  logic [Banks-1:0] rd_room;
+  logic [Banks-1:0][QueueCountWidth-1:0] wr_count;
+  logic [Banks-1:0] wr_queue_valid;
+  cl_op_t [Banks-1:0] wr_head;
+  logic [Banks-1:0] wr_push;
+  logic [Banks-1:0] wr_pop;
+  logic [Banks-1:0] wr_room;
   logic [LocalCountWidth-1:0] local_count;
   logic local_room;
   logic [LocalWidth-1:0] local_head;
@@ -80,18 +92,27 @@ module chc_port_issue
   logic to_local;
   cl_op_t lookup_op;
 
-  logic [Banks-1:0] issue_req;
-  logic [Banks-1:0] issue_grant;
-  logic [BankWidth-1:0] issue_idx;
+  logic [Queues-1:0] issue_req;
+  logic [Queues-1:0] issue_grant;
+  logic [QueueIdxWidth-1:0] issue_idx;
   logic issue_valid;
+  logic issue_write;
+  bank_t issue_bank;
+  logic [Banks-1:0] rd_stalled;
+  logic [Banks-1:0] wr_stalled;
 
-  // room counts the queue and a beat already in the lookup stage
+  // room counts the queue and a beat of its kind already in the lookup stage
   assign lookup_bank = line_bank(lookup_line_q);
 
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
-      queue_room[bank] = ((QueueCountWidth + 1)'(queue_count[bank]) +
-                          (QueueCountWidth + 1)'(lookup_valid_q && lookup_bank == BankWidth'(bank)))
+      rd_room[bank] = ((QueueCountWidth + 1)'(rd_count[bank]) +
+                       (QueueCountWidth + 1)'(lookup_valid_q && !lookup_write_q &&
+                                              lookup_bank == BankWidth'(bank)))
+          < (QueueCountWidth + 1)'(QueueDepth);
+      wr_room[bank] = ((QueueCountWidth + 1)'(wr_count[bank]) +
+                       (QueueCountWidth + 1)'(lookup_valid_q && lookup_write_q &&
+                                              lookup_bank == BankWidth'(bank)))
           < (QueueCountWidth + 1)'(QueueDepth);
     end
   end
@@ -101,8 +122,8 @@ module chc_port_issue
                        (LocalCountWidth + 1)'(lookup_valid_q)) < (LocalCountWidth + 1)'(LocalDepth);
 
   // merge, reads and writes alternate when both can go
-  assign rd_eligible = rd_valid_i && queue_room[line_bank(rd_line_i)] && local_room;
-  assign wr_eligible = wr_valid_i && queue_room[line_bank(wr_line_i)] && local_room;
+  assign rd_eligible = rd_valid_i && rd_room[line_bank(rd_line_i)] && local_room;
+  assign wr_eligible = wr_valid_i && wr_room[line_bank(wr_line_i)] && local_room;
   assign pick_write = wr_eligible && (!rd_eligible || prefer_write_q);
   assign take = rd_eligible || wr_eligible;
   assign rd_take_o = take && !pick_write;
@@ -153,30 +174,49 @@ module chc_port_issue
           data: lookup_data_q
       };
 
+  assign lookup_read = '{line: lookup_line_q, local_line: owner_self, idx: lookup_idx_q};
+
   // bank queues
   for (genvar bank = 0; bank < Banks; bank++) begin : g_queue
-    assign queue_push[bank] = lookup_valid_q && !to_local && (lookup_bank == BankWidth'(bank));
+    assign rd_push[bank] = lookup_valid_q && !to_local && !lookup_write_q &&
+        (lookup_bank == BankWidth'(bank));
+    assign wr_push[bank] = lookup_valid_q && !to_local && lookup_write_q &&
+        (lookup_bank == BankWidth'(bank));
+
+    chc_port_buf #(
+        .Width($bits(cl_read_t)),
+        .Depth(QueueDepth)
+    ) u_rd_queue (
+        .clk_i,
+        .rst_ni,
+        .push_i (rd_push[bank]),
+        .data_i (lookup_read),
+        .pop_i  (rd_pop[bank]),
+        .valid_o(rd_queue_valid[bank]),
+        .data_o (rd_head[bank]),
+        .count_o(rd_count[bank])
+    );
 
     chc_port_buf #(
         .Width($bits(cl_op_t)),
         .Depth(QueueDepth)
-    ) u_queue (
+    ) u_wr_queue (
         .clk_i,
         .rst_ni,
-        .push_i (queue_push[bank]),
+        .push_i (wr_push[bank]),
         .data_i (lookup_op),
-        .pop_i  (queue_pop[bank]),
-        .valid_o(queue_valid[bank]),
-        .data_o (queue_head[bank]),
-        .count_o(queue_count[bank])
+        .pop_i  (wr_pop[bank]),
+        .valid_o(wr_queue_valid[bank]),
+        .data_o (wr_head[bank]),
+        .count_o(wr_count[bank])
     );
   end
 
-  // issue, one operation per cycle to a bank that can take it
-  assign issue_req = queue_valid & op_ready_i;
+  // issue, one operation per cycle from the eight queues, reads in the lower half
+  assign issue_req = {wr_queue_valid & op_wr_ready_i, rd_queue_valid & op_rd_ready_i};
 
   chc_rr_arb #(
-      .N(Banks)
+      .N(Queues)
   ) u_issue_arb (
       .clk_i,
       .rst_ni,
@@ -187,9 +227,25 @@ module chc_port_issue
       .valid_o    (issue_valid)
   );
 
-  assign queue_pop = issue_grant;
-  assign op_valid_o = issue_grant;
-  assign op_o = queue_head[issue_idx];
+  assign {wr_pop, rd_pop} = issue_grant;
+  assign op_valid_o = rd_pop | wr_pop;
+  assign issue_write = issue_idx[BankWidth];
+  assign issue_bank = issue_idx[BankWidth-1:0];
+
+  always_comb begin
+    if (issue_write) begin
+      op_o = wr_head[issue_bank];
+    end else begin
+      op_o = '{
+          write: 1'b0,
+          line: rd_head[issue_bank].line,
+          local_line: rd_head[issue_bank].local_line,
+          idx: rd_head[issue_bank].idx,
+          strb: '0,
+          data: '0
+      };
+    end
+  end
 
   // local completions
   chc_port_buf #(
@@ -208,15 +264,24 @@ module chc_port_issue
 
   assign {local_write_o, local_idx_o, local_err_o} = local_head;
 
+  assign rd_stalled = rd_queue_valid & ~op_rd_ready_i;
+  assign wr_stalled = wr_queue_valid & ~op_wr_ready_i;
+
   `CHC_ASSERT(OneOpPerCycle, $onehot0(op_valid_o))
-  `CHC_ASSERT(OpOnlyWhenReady, (op_valid_o & ~op_ready_i) == '0)
+  `CHC_ASSERT(ReadOnlyWhenReady, (rd_pop & ~op_rd_ready_i) == '0)
+  `CHC_ASSERT(WriteOnlyWhenReady, (wr_pop & ~op_wr_ready_i) == '0)
+  `CHC_ASSERT(IssueKindAgrees, issue_valid |-> (op_o.write == issue_write))
+  `CHC_ASSERT(IssueBankAgrees, issue_valid |-> (line_bank(op_o.line) == issue_bank))
   `CHC_ASSERT(OpKnown, issue_valid |-> !$isunknown(op_o))
   `CHC_ASSERT(OneTakePerCycle, !(rd_take_o && wr_take_o))
   `CHC_ASSERT(ReadTakeValid, rd_take_o |-> rd_valid_i)
   `CHC_ASSERT(WriteTakeValid, wr_take_o |-> wr_valid_i)
   `CHC_ASSERT_KNOWN(OwnerKnown, lookup_valid_q ? own_owner_i : OwnerHome)
   `CHC_COVER(ReadWriteAlternate, rd_eligible && wr_eligible)
-  `CHC_COVER(BlockedBankPassed, issue_valid && (queue_valid & ~op_ready_i) != '0)
+  `CHC_COVER(BlockedBankPassed, issue_valid && ((rd_stalled | wr_stalled) != '0))
+  `CHC_COVER(ReadPassesStalledWrite, issue_valid && !issue_write && wr_stalled[issue_bank])
+  `CHC_COVER(WritePassesStalledRead, issue_valid && issue_write && rd_stalled[issue_bank])
+  `CHC_COVER(ReadTakenBesideFullWrite, rd_take_o && wr_valid_i && !wr_room[line_bank(wr_line_i)])
   `CHC_COVER(ForeignBeat, lookup_valid_q && foreign)
   `CHC_COVER(NoStrobeBeat, lookup_valid_q && lookup_write_q && lookup_strb_q == '0)
   `CHC_COVER(LocalLine, lookup_valid_q && owner_self)

@@ -18,6 +18,8 @@ package chc_bhome_pkg;
   `include "home_own_tests.svh"
   `include "home_err_tests.svh"
   `include "home_reset_tests.svh"
+  `include "home_table_tests.svh"
+  `include "home_table_wait_tests.svh"
 
   // checkers report through the home when there is one
   function automatic void tb_error(string msg);

@@ -933,6 +933,14 @@ task chc_bhome::run_home_test(string name, output bit handled);
     test = chc_reset_test_create(name, this);
     handled = test != null;
   end
+  if (!handled) begin
+    test = chc_table_test_create(name, this);
+    handled = test != null;
+  end
+  if (!handled) begin
+    test = chc_table_wait_test_create(name, this);
+    handled = test != null;
+  end
   if (!handled) return;
   if (cluster == null) begin
     report_error($sformatf("%s: no cluster traffic given to the home", name));

@@ -8,6 +8,7 @@
 ../../../rtl/chc_bank_tags.sv
 ../../../rtl/chc_bank_decide.sv
 ../../../rtl/chc_bank_replay.sv
+../../../rtl/chc_bank_park.sv
 ../../../rtl/chc_bank_rspq.sv
 ../../../rtl/chc_bank.sv
 ../../../rtl/macro_models/fakeregfile_32x46.v

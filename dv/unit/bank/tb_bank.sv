@@ -38,6 +38,14 @@ module tb_bank;
       !u_dut.s2_q.write && (vif.trk_update.cmd == TrkAppend) && vif.fill_take &&
       (vif.fill.line == u_dut.s2_q.line);
   assign vif.rsp_reserved = 4'(u_dut.u_rspq.reserved_q);
+  assign vif.replay_count = 4'(u_dut.replay_count);
+  assign vif.park_count = 8'(u_dut.park_count);
+
+  // a cluster operation that S2 does not reject, in the order in which it takes effect
+  assign vif.s2_taken = u_dut.s2_valid_q && (u_dut.s2_q.kind == chc_bank_pkg::OpCluster) &&
+      !u_dut.decision.reject;
+  assign vif.s2_line = u_dut.s2_q.line;
+  assign vif.s2_req = '{write: u_dut.s2_q.write, idx: u_dut.s2_q.idx};
 
   chc_bank #(
       .Sets     (Sets),
@@ -48,7 +56,8 @@ module tb_bank;
       .init_done_o   (vif.init_done),
       .op_valid_i    (vif.op_valid),
       .op_i          (vif.op),
-      .op_ready_o    (vif.op_ready),
+      .op_rd_ready_o (vif.op_rd_ready),
+      .op_wr_ready_o (vif.op_wr_ready),
       .rsp_valid_o   (vif.rsp_valid),
       .rsp_o         (vif.rsp),
       .rsp_ready_i   (vif.rsp_ready),

@@ -9,7 +9,8 @@ interface tb_bank_if
 
   logic                op_valid;
   cl_op_t              op;
-  logic                op_ready;
+  logic                op_rd_ready;
+  logic                op_wr_ready;
 
   logic                rsp_valid;
   cl_rsp_t             rsp;
@@ -41,5 +42,10 @@ interface tb_bank_if
   logic                fill_behind_s1;
   logic                join_at_fill;
   logic          [3:0] rsp_reserved;
+  logic          [3:0] replay_count;
+  logic          [7:0] park_count;
+  logic                s2_taken;
+  line_t               s2_line;
+  list_req_t           s2_req;
 
 endinterface

@@ -15,6 +15,7 @@ package tb_bank_pkg;
   int unsigned cfg_victim_hold_max = 4;
   int unsigned cfg_offer_skip_percent = 0;
   bit cfg_hold_go = 1'b0;
+  bit cfg_hold_ack = 1'b0;
   bit cfg_fill_gate = 1'b1;
 
   longint unsigned cycle;
@@ -203,11 +204,14 @@ package tb_bank_pkg;
     int unsigned gap;
   } snoop_item_t;
 
+  typedef list_req_t list_req_queue_t[$];
+
   typedef struct {
     bit valid;
     line_t line;
     int unsigned low;
     int unsigned write_index;
+    longint unsigned taken_at;
   } open_op_t;
 
   typedef struct packed {
@@ -263,7 +267,11 @@ package tb_bank_pkg;
     int unsigned flush_set;
     line_t watch_line;
     list_req_t watch_accepted[$];
+    list_req_t watch_decided[$];
     list_req_t watch_answered[$];
+    bit timed_lines[line_t];
+    int unsigned timed_done;
+    longint unsigned timed_worst;
     int unsigned reads_done;
     int unsigned writes_done;
     int unsigned errs_seen;
@@ -337,7 +345,8 @@ package tb_bank_pkg;
       return StI;
     endfunction
 
-    // an operation taken by the bank, in bank order
+    // an operation taken by the bank. Writes to one line take effect in this order. A read
+    // must see every write of its line answered before it was taken, and may see later ones.
     function void accept(cl_op_t op);
       line_model m;
       m = model(op.line);
@@ -352,14 +361,21 @@ package tb_bank_pkg;
             valid: 1'b1,
             line: op.line,
             low: 0,
-            write_index: m.add_write(op.data, op.strb)
+            write_index: m.add_write(op.data, op.strb),
+            taken_at: cycle
         };
       end else begin
         if (reads[op.idx].valid) begin
           fail($sformatf("read slot %0d reused while open", op.idx));
         end
-        reads[op.idx] = '{valid: 1'b1, line: op.line, low: m.size(), write_index: 0};
-        m.hold(m.size());
+        reads[op.idx] = '{
+            valid: 1'b1,
+            line: op.line,
+            low: m.answered,
+            write_index: 0,
+            taken_at: cycle
+        };
+        m.hold(m.answered);
       end
     endfunction
 
@@ -391,6 +407,12 @@ package tb_bank_pkg;
                rsp.idx,
                reads[rsp.idx].line
                ));
+        end
+        if (timed_lines.exists(reads[rsp.idx].line)) begin
+          timed_done++;
+          if (cycle - reads[rsp.idx].taken_at > timed_worst) begin
+            timed_worst = cycle - reads[rsp.idx].taken_at;
+          end
         end
         m.unhold(reads[rsp.idx].low);
         reads[rsp.idx].valid = 1'b0;
@@ -731,6 +753,9 @@ package tb_bank_pkg;
       contest_winner = vif.snp_take ? 1 : vif.fill_take ? 2 : contest_winner;
       last_take_set = vif.snp_take ? int'(set_of(vif.snp.line)) :
           vif.fill_take ? int'(set_of(vif.fill.line)) : -1;
+      if (vif.s2_taken && (vif.s2_line == watch_line)) begin
+        watch_decided.push_back(vif.s2_req);
+      end
       if (vif.trk_search.valid && vif.trk_match.hit && (int'(vif.trk_match.count) > max_list)) begin
         max_list = int'(vif.trk_match.count);
       end
@@ -922,7 +947,7 @@ package tb_bank_pkg;
         vif.op_valid <= 1'b1;
         do begin
           @(posedge vif.clk);
-        end while (!vif.op_ready);
+        end while (!(op.write ? vif.op_wr_ready : vif.op_rd_ready));
         sb.accept(op);
         ops_sent++;
         @(negedge vif.clk);
@@ -1033,7 +1058,8 @@ package tb_bank_pkg;
       vif.rst_n <= 1'b0;
       repeat (cycles) begin
         @(posedge vif.clk);
-        if (vif.op_ready || vif.snp_take || vif.fill_take || vif.flush_take) begin
+        if (vif.op_rd_ready || vif.op_wr_ready || vif.snp_take || vif.fill_take ||
+            vif.flush_take) begin
           fail("bank takes an operation in reset");
         end
       end
@@ -1052,6 +1078,7 @@ package tb_bank_pkg;
       rsp_hold = 1'b0;
       cfg_err_percent = 0;
       cfg_hold_go = 1'b0;
+      cfg_hold_ack = 1'b0;
       cfg_fill_gate = 1'b1;
       wait_idle();
       foreach (touched[i]) begin
@@ -1145,10 +1172,21 @@ package tb_bank_pkg;
       wait_idle(5);
     endtask
 
+    function automatic list_req_queue_t writes_of(list_req_t requests[$]);
+      list_req_queue_t found;
+      foreach (requests[i]) begin
+        if (requests[i].write) begin
+          found.push_back(requests[i]);
+        end
+      end
+      return found;
+    endfunction
+
     // four secondaries on one tracker while the response bus stalls
     task automatic test_secondaries();
       line_t line;
       line_t others[4];
+      bit writes_kept;
       line = line_at(7, 50);
       sb.watch_line = line;
       foreach (others[i]) begin
@@ -1178,12 +1216,16 @@ package tb_bank_pkg;
       if (sb.max_list != ListDepth) begin
         fail($sformatf("longest list seen %0d", sb.max_list));
       end
-      // one line answers in the order the bank took its requests
-      if ((sb.watch_accepted.size() != 7) || (sb.watch_answered != sb.watch_accepted)) begin
+      // one line answers in the order in which S2 took its requests, and its writes keep the
+      // order in which the bank took them
+      writes_kept = writes_of(sb.watch_decided) == writes_of(sb.watch_accepted);
+      if ((sb.watch_accepted.size() != 7) || (sb.watch_answered != sb.watch_decided) ||
+          !writes_kept) begin
         fail($sformatf(
-             "line %h took %0d requests and answered %0d, or out of order",
+             "line %h took %0d requests, S2 took %0d and %0d were answered, or out of order",
              line,
              sb.watch_accepted.size(),
+             sb.watch_decided.size(),
              sb.watch_answered.size()
              ));
       end
@@ -1356,6 +1398,101 @@ package tb_bank_pkg;
       end
       cfg_hold_go = 1'b0;
       wait_idle(5);
+    endtask
+
+    // a line of the home, whose eviction always needs a table entry
+    function line_t home_line(int unsigned set, ref int unsigned tag);
+      line_t line;
+      bit local_line;
+      local_line = 1'b1;
+      while (local_line) begin
+        line = line_at(set, tag);
+        local_line = line_local(line);
+        tag++;
+      end
+      return line;
+    endfunction
+
+    // Writes and reads wait for table entries that never free up, while WbAck is withheld.
+    // The writes fill the replay queue and the reads sit in the park. Read hits of the same
+    // bank must still be answered, each within HitWait cycles of its acceptance and all of
+    // them within HitsWait cycles of being queued at the driver.
+    task automatic test_park_hits();
+      localparam int unsigned Hits = 12;
+      localparam int unsigned Writes = 6;
+      localparam int unsigned Parked = 20;
+      localparam int unsigned HitWait = 16;
+      localparam int unsigned HitsWait = 64;
+      line_t hits[Hits];
+      int unsigned full_set;
+      int unsigned tag;
+      longint unsigned start;
+      full_set = 5;
+      tag = 700;
+
+      // lines to hit on in four other sets, and a set of dirty home lines
+      foreach (hits[i]) begin
+        hits[i] = home_line(i % 4, tag);
+        push_op(1'b1, hits[i], 0);
+      end
+      for (int unsigned i = 0; i < Ways; i++) begin
+        push_op(1'b1, home_line(full_set, tag), 0);
+      end
+      wait_idle(5);
+
+      // four evictions take every table entry and keep it
+      cfg_hold_ack = 1'b1;
+      cfg_entries  = 4;
+      for (int unsigned i = 0; i < cfg_entries; i++) begin
+        push_op(1'b0, home_line(full_set, tag), 0);
+      end
+      wait_idle(5);
+
+      // misses of the full set that need a table entry
+      for (int unsigned i = 0; i < Writes; i++) begin
+        push_op(1'b1, home_line(full_set, tag), 0, random_strb());
+      end
+      for (int unsigned i = 0; i < Parked; i++) begin
+        push_op(1'b0, home_line(full_set, tag), 0);
+      end
+      start = cycle;
+      while ((ops.size() != 0) && (cycle - start < 500)) @(posedge vif.clk);
+      repeat (20) @(posedge vif.clk);
+      if (ops.size() != 0) begin
+        fail($sformatf("%0d operations still wait at the bank's inputs", ops.size()));
+      end
+      if (vif.replay_count != chc_bank_pkg::ReplayDepth) begin
+        fail($sformatf("replay queue holds %0d writes", vif.replay_count));
+      end
+      if (vif.park_count != Parked) begin
+        fail($sformatf("park holds %0d reads, expected %0d", vif.park_count, Parked));
+      end
+
+      // read hits of the same bank
+      sb.timed_lines.delete();
+      sb.timed_done  = 0;
+      sb.timed_worst = 0;
+      foreach (hits[i]) begin
+        sb.timed_lines[hits[i]] = 1'b1;
+        push_op(1'b0, hits[i], 0);
+      end
+      start = cycle;
+      while ((sb.timed_done < Hits) && (cycle - start < HitsWait)) @(posedge vif.clk);
+      $display("MEASURE bank_hits_beside_park %0d of %0d answered in %0d cycles, worst %0d",
+               sb.timed_done, Hits, cycle - start, sb.timed_worst);
+      if (sb.timed_done < Hits) begin
+        fail($sformatf(
+             "%0d of %0d read hits answered within %0d cycles", sb.timed_done, Hits, HitsWait));
+      end else if (sb.timed_worst > HitWait) begin
+        fail($sformatf(
+             "a read hit took %0d cycles from its acceptance, bound %0d", sb.timed_worst, HitWait));
+      end
+      sb.timed_lines.delete();
+
+      // WbAck comes back, and everything that waited completes
+      cfg_hold_ack = 1'b0;
+      cfg_entries  = TableEntries;
+      wait_idle();
     endtask
 
     task automatic test_flush();
@@ -1761,7 +1898,8 @@ package tb_bank_pkg;
         int unsigned walk;
         walk = 0;
         while (!vif.init_done) begin
-          if (vif.op_ready || vif.snp_take || vif.fill_take || vif.flush_take) begin
+          if (vif.op_rd_ready || vif.op_wr_ready || vif.snp_take || vif.fill_take ||
+              vif.flush_take) begin
             fail("bank takes an operation before its init walk ends");
           end
           @(posedge vif.clk);
@@ -1801,6 +1939,7 @@ package tb_bank_pkg;
             "rsp_window": test_rsp_window();
             "snoop_rules": test_snoop_rules();
             "all_pending": test_all_pending();
+            "park_hits": test_park_hits();
             "flush": test_flush();
             "errors": test_errors();
             "order": test_order();

@@ -30,10 +30,11 @@ module tb_bank_table
   data_t reg_data;
   longint unsigned reg_release_at;
 
-  // an entry that retires in this cycle no longer matches
+  // an entry that retires in this cycle no longer matches, and none retires while WbAck is held
   always_comb begin
     for (int unsigned e = 0; e < TableEntries; e++) begin
-      retire_o[e] = entry[e].valid && entry[e].ack_pending && (cycle >= entry[e].retire_at);
+      retire_o[e] = entry[e].valid && entry[e].ack_pending && !cfg_hold_ack &&
+          (cycle >= entry[e].retire_at);
     end
   end
 
