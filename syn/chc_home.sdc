@@ -1,5 +1,6 @@
-# times are in ps, the unit of the standard-cell Liberty files, so those must
-# be read before the macro Liberty files, which are in ns
+# times are in ps and loads in fF, the units of the standard-cell Liberty
+# files, so those must be read before the macro Liberty files, which are in
+# ns and pF
 
 set clk_period 3000
 
@@ -45,6 +46,13 @@ set_input_delay -clock clk_port -max $input_max $ports_in
 set_input_delay -clock clk_port -min $input_min $ports_in
 set_output_delay -clock clk_port -max $output_max $ports_out
 set_output_delay -clock clk_port -min $output_min $ports_out
+
+# the neighbour drives each input through a small buffer, and each output
+# drives 4 fF, the pin of the neighbour's register (0.5 fF) and about 20 um
+# of wire. the cell is named without its library, so that each corner takes
+# its own
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $ports_in
+set_load 4 $ports_out
 
 # rst_ni is released by a reset synchronizer on clk_i outside the block, and its
 # input delays above hold for that release. the net is unbuffered until
