@@ -276,7 +276,8 @@ recomputed the streaming figure with a cycle model of the trackers, table and re
        is now a hit, but only the head is judged, so B waits until a WbAck arrives.
      - high
      - A fill or an invalidation in S2 of the bank wakes every parked read that waits for a
-       table entry or a fill, the head included, so the head retries and B follows it.
+       table entry or a fill, and a head that cannot leave moves to the tail without a bank pass,
+       so B reaches the head and leaves.
      - Top-level run ``top.table_full_joined_read`` and its ``top16`` twin.
    * - DR-22
      - The table is full. Read R of line X waits for an entry in a set of dirty lines. A SnpInv
@@ -291,9 +292,13 @@ recomputed the streaming figure with a cycle model of the trackers, table and re
        a new read already in S1 or S2 takes it ahead of the parked read that waited for it, and
        this can repeat.
      - medium
-     - A park head that leaves on its spare goes ahead of new operations in S0. Operations
-       already in S1 and S2 can still take the spare first, which is listed as a known issue.
-     - Top-level runs ``top.stream_miss_read`` and ``top.stream_miss_write``.
+     - A park head that leaves on its spare goes ahead of new operations in S0, and the replay
+       queue and the park take turns when both can go, so that a stream of write misses does not
+       take every spare from the parked reads. Operations already in S1 and S2 can still take
+       the spare first, which is listed as a known issue.
+     - Top-level runs ``top.stream_miss_read`` and ``top.stream_miss_write``, and
+       ``home.snp_credits_withheld`` (side reads of a device whose write stream keeps every
+       tracker busy end within the window).
    * - DR-24
      - With reads no longer held at the port behind a full replay queue, over-driven read misses
        hold read slots in the park while every tracker is busy, and per-ID R order keeps

@@ -124,8 +124,11 @@ Arbitration
 S0 takes, in order of priority, a snoop or a fill, a write from the replay queue, the head of
 the read park, a flush or init step, and a new cluster operation from the input queues. When a
 snoop and a fill both wait they alternate, so neither starves, and a new read and a new write
-alternate in the same way. The park head and a new cluster operation alternate too, so reads that
-wake together in the park take at most every other slot from new work. Replays, parked reads, fills and new cluster operations each need a
+alternate in the same way. When the replay queue and the park both have an entry that can go, they
+take turns, so that write misses streaming through the replay queue do not take every tracker spare
+from the parked reads. A park head that leaves because its spare is valid goes ahead of new cluster
+operations, and one that a change of the tags woke alternates with them, so reads that wake
+together in the park take at most every other slot from new work. Replays, parked reads, fills and new cluster operations each need a
 free place in the response queue.
 
 A new read needs nothing more. A new write enters only while the replay queue has room for

@@ -110,6 +110,8 @@ module chc_bank
   logic prefer_fill_q;
   logic prefer_write_q;
   logic prefer_new_q;
+  logic prefer_park_q;
+  logic park_go;
   logic new_can;
   op_ctl_t s0_op;
   logic hold;
@@ -278,13 +280,17 @@ module chc_bank
 
   assign pick_snp = snp_req && !(fill_req && prefer_fill_q);
   assign pick_fill = fill_req && !pick_snp;
-  assign pick_replay = replay_req && !snp_req && !fill_req;
+
+  // the replay queue and the park take turns while both can go, so that a stream of write
+  // misses in the replay queue does not take every tracker spare from the parked reads
+  assign pick_replay = replay_req && !snp_req && !fill_req && !(park_go && prefer_park_q);
+
   // a park head that a change of the tags woke alternates with new operations, so parked reads
   // that all wake at once do not shut out hits. a head that leaves on its spare goes first, which
   // keeps the spares in arrival order
   assign new_can = new_req && !init_active_q && !flush_req;
-  assign pick_park = park_req && !snp_req && !fill_req && !replay_req &&
-      !(new_can && prefer_new_q && !park_head_spare);
+  assign park_go = park_req && !(new_can && prefer_new_q && !park_head_spare);
+  assign pick_park = park_go && !snp_req && !fill_req && !pick_replay;
   assign pick_init = init_active_q && !snp_req && !fill_req && !replay_req && !park_req;
   assign pick_flush = flush_req && !init_active_q && !snp_req && !fill_req && !replay_req &&
       !park_req;
@@ -317,13 +323,18 @@ module chc_bank
     if (!rst_ni) begin
       prefer_write_q <= 1'b0;
       prefer_new_q   <= 1'b0;
+      prefer_park_q  <= 1'b0;
     end else begin
       if (pick_new && advance) begin
         prefer_write_q <= pick_read;
         prefer_new_q   <= 1'b0;
       end
       if (pick_park && advance) begin
-        prefer_new_q <= 1'b1;
+        prefer_new_q  <= 1'b1;
+        prefer_park_q <= 1'b0;
+      end
+      if (pick_replay && advance) begin
+        prefer_park_q <= 1'b1;
       end
     end
   end

@@ -32,8 +32,13 @@ module chc_bank_park
 
   park_entry_t push_entry;
   park_entry_t head;
+  park_entry_t fifo_entry;
   logic full;
   logic push_asleep;
+  logic rotate;
+  logic fifo_push;
+  logic fifo_pop;
+  logic fifo_asleep;
 
   // places are handed out in push order, so the head always sits at the place of the oldest push
   park_place_t tail_place_q;
@@ -53,16 +58,24 @@ module chc_bank_park
   assign push_entry  = '{op: push_op_i, wait_tracker: wait_tracker_i, wait_table: wait_table_i};
   assign push_asleep = wait_table_i || wait_fill_i;
 
+  // a head that cannot leave goes to the tail without a bank pass, so a read behind it whose
+  // reason has cleared is not held. a push from S2 takes the cycle instead
+  assign rotate = head_valid_o && !head_ready_o && !push_i;
+  assign fifo_push = push_i || rotate;
+  assign fifo_pop = pop_i || rotate;
+  assign fifo_entry = push_i ? push_entry : head;
+  assign fifo_asleep = push_i ? push_asleep : (head_asleep_q && !wake_i);
+
   chc_fifo #(
       .Width($bits(park_entry_t)),
       .Depth(ParkDepth)
   ) u_fifo (
       .clk_i,
       .rst_ni,
-      .push_i (push_i),
-      .data_i (push_entry),
+      .push_i (fifo_push),
+      .data_i (fifo_entry),
       .full_o (full),
-      .pop_i  (pop_i),
+      .pop_i  (fifo_pop),
       .valid_o(head_valid_o),
       .data_o (head),
       .count_o(count_o)
@@ -75,14 +88,14 @@ module chc_bank_park
   assign next_place = (head_place_q == park_place_t'(ParkDepth - 1)) ? '0 : head_place_q + 1'b1;
   assign stay_asleep = asleep_q[head_place_q];
   assign next_asleep = asleep_q[next_place];
-  assign push_lands_head = push_i && (pop_i ? (tail_place_q == next_place) :
-                                              (tail_place_q == head_place_q));
+  assign push_lands_head = fifo_push && (fifo_pop ? (tail_place_q == next_place) :
+                                                    (tail_place_q == head_place_q));
 
   always_comb begin
     if (push_lands_head) begin
-      head_asleep_d = push_asleep;
+      head_asleep_d = fifo_asleep;
     end else begin
-      head_asleep_d = !wake_i && (pop_i ? next_asleep : stay_asleep);
+      head_asleep_d = !wake_i && (fifo_pop ? next_asleep : stay_asleep);
     end
   end
 
@@ -105,21 +118,22 @@ module chc_bank_park
       if (wake_i) begin
         asleep_q <= '0;
       end
-      if (push_i) begin
-        asleep_q[tail_place_q] <= push_asleep;
+      if (fifo_push) begin
+        asleep_q[tail_place_q] <= fifo_asleep;
         tail_place_q <= (tail_place_q == park_place_t'(ParkDepth - 1)) ? '0 : tail_place_q + 1'b1;
       end
-      if (pop_i) begin
+      if (fifo_pop) begin
         head_place_q <= next_place;
       end
-      trk_count_q <= trk_count_q + ParkCountWidth'(push_i && wait_tracker_i) -
-          ParkCountWidth'(pop_i && head.wait_tracker);
+      trk_count_q <= trk_count_q + ParkCountWidth'(fifo_push && fifo_entry.wait_tracker) -
+          ParkCountWidth'(fifo_pop && head.wait_tracker);
     end
   end
 
   assign trk_count_o = trk_count_q;
 
-  `CHC_ASSERT(NeverPushedFull, push_i |-> !full)
+  `CHC_ASSERT(NeverPushedFull, fifo_push |-> !full)
+  `CHC_ASSERT(RotateNotPopped, rotate |-> !pop_i)
   `CHC_ASSERT(PopReady, pop_i |-> head_ready_o)
   `CHC_ASSERT(PlacesAgree, park_place_t'(tail_place_q - head_place_q) == park_place_t'(count_o))
   `CHC_ASSERT(HeadFlagAgrees, head_valid_o |-> (head_asleep_q == asleep_q[head_place_q]))
@@ -129,7 +143,7 @@ module chc_bank_park
   `CHC_ASSERT_KNOWN(ControlKnown, {head_valid_o, head_ready_o, count_o, trk_count_q})
   `CHC_COVER(ParkNotEmpty, head_valid_o)
   `CHC_COVER(ParkDeep, count_o > ParkCountWidth'(ReplayDepth))
-  `CHC_COVER(HeadHoldsOthers, head_valid_o && !head_ready_o && (count_o > ParkCountWidth'(1)))
+  `CHC_COVER(HeadRotates, rotate && (count_o > ParkCountWidth'(1)))
   `CHC_COVER(HeadWaitsTracker, head_valid_o && head.wait_tracker && !trk_spare_valid_i)
   `CHC_COVER(HeadWaitsTable, head_valid_o && head.wait_table && !wbt_spare_valid_i)
   `CHC_COVER(HeadWaitsFill, head_valid_o && head_asleep_q && !head.wait_table)
