@@ -108,8 +108,9 @@ checking that the tools are installed.
 | `make equivalence` | equivalence of the `Sets=16` instance with the RTL, outside CI. Without `NETLIST` a netlist that keeps the seven units is checked unit by unit, and `NETLIST=FILE` checks a flat netlist (such as the layout's `6_final.v`) or a layout database whole |
 | `make gls` | the synthesized `Sets=16` netlist of `make pnr` in all four instances of the top-level testbench, from X, tests `hot_set` and `reset_one_instance`, with every control output checked known, outside CI |
 
-The last complete run of `.ci/run` on a clean clone with the home agent, before the answer lanes,
-took 45 minutes (2,721 s) on the CI machine, whose load is not known here. Its aim is half an hour.
+The last complete run of `.ci/run` on the CI machine, with the answer lanes and before the read
+park, took 84 minutes (5,018 s), against an aim of half an hour. The machine's load is not known
+here.
 The test step starts the runs that took longest in an earlier run first, from
 `dv/run_times.txt`, which `dv/run_tests.py` writes into the build folder as `times.txt` after
 each list run. The tools behind each
@@ -125,10 +126,13 @@ The features below run in `make test`.
   beats completed without a bank access, exclusive accesses answered as normal accesses (OKAY or
   SLVERR, never EXOKAY), SLVERR for illegal bursts and for lines of a region that another instance
   owns, per-ID R and B order, 128 read
-  slots and 128 write bursts in flight.
+  slots and 128 write bursts in flight, and a read queue and a write queue per bank, so that a
+  read never waits behind a write or behind a stalled bank.
 - Four banks with a five-stage tag pipeline, MESI plus P with a local bit per way, tree
-  pseudo-LRU, the same-set hold, the tag and data bypasses, the replay queue and the response queue
-  with their reservations, and the init walk after reset.
+  pseudo-LRU, the same-set hold, the tag and data bypasses, separate read and write input queues,
+  the replay queue for writes, a read park of 128 places that holds every rejected read until a
+  spare, a fill or an invalidation wakes it, the response queue with its reservations, and the init
+  walk after reset. Misses that wait for a table entry hold up no hit, fill or snoop.
 - 64 miss trackers shared by the banks, each with up to four secondary requests, RdShared and
   RdOwn with the upgrade rules, and a 64-line fill buffer.
 - A 64-entry ordering table that holds every victim with its data until WbAck or the HBM write
@@ -193,7 +197,8 @@ through scripted device links, so that it can send messages that no state expect
 | streaming read misses, every victim dirty, 120-cycle round trip | 0.45 lines per cycle | 0.482 | `make test`, run `top.stream_miss_read.1` |
 | streaming write misses, same conditions | 0.45 lines per cycle | 0.482 | `make test`, run `top.stream_miss_write.1` |
 | snoop without conflict, SNP in to SRSP out | 12 cycles | 8 | `make test`, runs `top.snoop_latency.1` and `.2` |
-| race rate in hot-set runs, misses and snoops meeting a pending writeback | one per 500 cycles per instance | one per 49.9 to 103.5 cycles | `make test`, runs `top.hot_set.*` and `top16.hot_set.*` |
+| race rate in hot-set runs, misses and snoops meeting a pending writeback | one per 500 cycles per instance | one per 48.6 to 94.4 cycles | `make test`, runs `top.hot_set.*` and `top16.hot_set.*` |
+| read hits of all four banks while misses of bank 0 fill the table and WbAck is withheld | hits go on (test bound 64 cycles from the AR) | 12 of 12 within 30 cycles, with read misses and with write misses waiting | `make test`, runs `top.table_full_hits.1` and `top.table_full_write_hits.1`, and their `top16` twins |
 | line coverage of `rtl/`, four exclusions | 90% | 100.0% (1,919 of 1,919), 99.5% without exclusions | `make coverage` |
 | branch coverage of `rtl/`, four exclusions | 90% | 99.7% (648 of 650), 99.1% without exclusions | `make coverage` |
 | proofs of trackers and table at eight entries | every proof passes | 19 of 19 tasks pass (k-induction), 213 s with eight jobs | `make formal` |
@@ -201,22 +206,26 @@ through scripted device links, so that it can send messages that no state expect
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
-| worst slack, register to register, written netlist before buffering, slow corner | met at 333 MHz (3.0 ns) | +61.4 ps | `make synth` |
-| worst slack, register to register, synthesis estimate after repair | met at 333 MHz (3.0 ns) | +8.3 ps | `make synth` |
-| worst slack, input to register, written netlist | met at 333 MHz | +278.5 ps | `make synth` |
-| area, cells, registers | none given | 407,985 um2, 685,410 cells, 152,436 registers | `make synth` |
-| macros | none given | 1,104 of 128x64 and 16 of 64x64 | `make synth` |
-| layout at `Sets=16`, setup slack after extraction, WC and BC | no negative slack at 333 MHz | +459.2 ps (WC), +1197.4 ps (BC), no failing endpoint | `make pnr PNR_STAGE=finish` |
-| layout at `Sets=16`, hold slack after extraction, WC and BC | no negative slack | +26.4 ps (WC), +7.2 ps (BC), no failing endpoint | `make pnr PNR_STAGE=finish` |
-| layout at `Sets=16`, routing | every net routed, no router DRC violation | 0 unrouted nets, 0 violations, GDS written | `make pnr PNR_STAGE=finish` |
-| layout at `Sets=16`, size | none given | 699,928 cells without fill and tap cells, 144 macros placed, die 546.8 x 546.8 um | `make pnr PNR_STAGE=finish` |
-| layout netlist against the RTL | equivalent | equivalent, 699,928 cells, 21,152 compare points, the 144 macros compared at their pins, 1,302 s on two threads | `make equivalence NETLIST=build/pnr/flow/results/asap7/chc_dcc_16/base/6_final.v` |
+| worst slack, register to register, written netlist before buffering, slow corner | met at 333 MHz (3.0 ns) | -36.6 ps, 10 failing endpoints (missed, see the known issues) | `make synth` |
+| worst slack, register to register, synthesis estimate after repair | met at 333 MHz (3.0 ns) | +11.1 ps | `make synth` |
+| worst slack, input to register, written netlist and estimate | met at 333 MHz | +216.9 ps and +185.9 ps | `make synth` |
+| area, cells, registers | none given | 411,484 um2, 711,915 cells, 155,666 registers | `make synth` |
+| macros | none given | 1,108 of 128x64 and 16 of 64x64 | `make synth` |
+| layout at `Sets=16`, setup slack after extraction, WC and BC | no negative slack at 333 MHz | +388.9 ps (WC), +1123.3 ps (BC), no failing endpoint | `make pnr PNR_STAGE=finish` |
+| layout at `Sets=16`, hold slack after extraction, WC and BC | no negative slack | +34.8 ps (WC), +5.4 ps (BC), no failing endpoint | `make pnr PNR_STAGE=finish` |
+| layout at `Sets=16`, routing | every net routed, no router DRC violation | 0 unrouted nets, 0 violations, GDS written (global route overflow of 159 tracks, cleared by detailed route) | `make pnr PNR_STAGE=finish` |
+| layout at `Sets=16`, size | none given | 715,232 cells without fill and tap cells, 148 macros placed, die 591.7 x 591.7 um at 35% utilization | `make pnr PNR_STAGE=finish` |
+| layout netlist against the RTL | equivalent | equivalent, 715,232 cells, 21,737 compare points, the 148 macros compared at their pins, 1,453 s | `make equivalence NETLIST=build/pnr/flow/results/asap7/chc_dcc_16/base/6_final.v` |
 | synthesized `Sets=16` netlist against the RTL, unit by unit | equivalent | 11 of 11 checks equivalent (seven units, the four banks each checked, and the top) | `make equivalence` |
-| synthesized `Sets=16` netlist in four-state simulation from X | one top-level test passes, every control output known after reset | `hot_set` (12,590 cycles) and `reset_one_instance` (4,957 cycles) pass on seed 1, and all 20 control outputs of each instance are known in every cycle from the first edge in reset | `make gls` |
+| synthesized `Sets=16` netlist in four-state simulation from X | one top-level test passes, every control output known after reset | `hot_set` (12,492 cycles) and `reset_one_instance` (6,953 cycles) pass on seed 1, and all 20 control outputs of each instance are known in every cycle from the first edge in reset | `make gls` |
 
-The device figures of synthesis, layout, equivalence and gate-level simulation above were measured
-before the home snoop tag widened from 8 to 9 bits, which adds about ten flops to each instance
-and one bit to `snp_msg_i` and `srsp_msg_o`. The simulation figures were measured again after it.
+The full-size synthesis figures above are those of the present RTL and constraints. The layout,
+layout equivalence and gate-level figures were measured with the present constraints on the first
+form of the read park, before the park took turns with the replay queue and moved a head that
+cannot leave to the tail. Those two changes touch only the S0 pick and the park of each bank, and
+a layout of the present RTL was started but did not finish in this session. The unit-by-unit
+equivalence of the synthesized netlist was measured before the home snoop tag widened from 8 to 9
+bits and before the read park, and was not run again.
 
 Home agent:
 
@@ -224,16 +233,18 @@ Home agent:
 | --- | --- | --- | --- |
 | four instances streaming reads at once through `chc_home`, every victim dirty, 120-cycle unloaded round trip | 0.45 lines per cycle per instance | 0.441 (device 0; the others 0.466 to 0.467), missed on the second attempt; 0.463 on every device with the answer lanes before the intake's read precedence was added. REQ to GO 125.3 cycles loaded against 120.0 unloaded, memory read data to GO 4.2 against 3.0 | `make test`, run `home.stream_read.1` |
 | the same with write misses | 0.45 lines per cycle per instance | 0.441 (device 0), missed on the second attempt; 0.463 before the intake's read precedence | `make test`, run `home.stream_write.1` |
-| full-size `chc_home` (2,048 filter sets), worst slack at the slow corner | met at 333 MHz (3.0 ns) | +2.8 ps by the estimate after repair, +111.0 ps in the written netlist before repair, no failing endpoint; 1,065,450 cells, 169,505 registers, 576 macros of 128x64, 72 of 64x64 and 25 of 32x46 (measured on a tree taken before the last changes to the slice's data buffer, memory writer and decide stage) | `make synth` (its `chc_home` half, `make synth-home`) |
+| full-size `chc_home` (2,048 filter sets), worst slack at the slow corner, every input driven by BUFx2 and every output loaded with 4 fF | met at 333 MHz (3.0 ns) | +29.1 ps register to register by the estimate after repair, +247.9 ps in the written netlist before repair, input to register +687.8 and +818.4 ps, register to output +1146.4 and +1576.8 ps, no failing endpoint; 1,066,313 cells, 169,504 registers, 576 macros of 128x64, 72 of 64x64 and 25 of 32x46 | `make synth` (its `chc_home` half, `make synth-home`) |
 | back-invalidations in hot-set runs at 16 filter sets | one per 500 cycles per slice | one per 36.3 to 263.7 cycles per slice | `make test`, runs `home.hot_set.*` |
 | chained waiters in the same runs | one per 500 cycles per slice | one per 41.7 to 239.9 cycles per slice | `make test`, runs `home.hot_set.*` |
 | back-invalidations and chained waiters in the slice's own hot-set runs | one per 500 cycles | 2,046 to 2,121 back-invalidations and 3,611 to 3,871 chained waiters in about 20,350 cycles (seeds 1 to 4) | `make test`, runs `slice.hot_set.*` |
 | mutants of the home's table | every row killed, at most two waived | before the answer lanes: 27 killed, H03 waived, H18 and H23 survived. Since then H18 is waived as equivalent, H23 is killed by `home.host_read_fairness.1` in a hand-mutated copy, and the rows of the slice moved with the rebuilt slice; the link and host port shares are not yet in CI | `python3 mutants/run.py --table mutants/home_table.tsv --units slice,link,host,region,regs`, the script behind `make mutants` |
 
 The synthesis tool spends spare time on area, so the written netlist's slack moves with equivalent
-RTL and constraints (+39.9 to +126.3 ps seen before, +61.4 ps now). The ports are timed against a
-virtual clock with the latency of the clock tree, as `syn/chc_dcc.sdc` explains. The layout run
-above took 26 minutes on eight cores shared with other work, with a peak of 9.7 GB.
+RTL and constraints (-46.3 to +126.3 ps seen before, -36.6 ps now, and +2.9 ps for the first form
+of the read park). The ports are timed against a
+virtual clock with the latency of the clock tree, as `syn/chc_dcc.sdc` explains, and every input is
+driven by BUFx2 and every output loaded with 4 fF at both corners. The layout run above took 33
+minutes of flow steps on eight cores shared with other work, with a peak of 9.6 GB.
 
 `make model` checks the protocol model (two instances and either the behavioral home with its
 caching host agent or the filter home with back-invalidation and the host port) in 1,850,204
@@ -265,10 +276,6 @@ first.
   shorter bound, is not tried yet.
 - `make coverage`, `make formal`, `make pnr`, `make equivalence` and `make gls` do not cover the
   home agent yet. `make synth` times it at full size.
-- In the same `make synth` run the device's written netlist misses 333 MHz by 46.3 ps before
-  repair (five endpoints, from `s2_q` of bank 2 to the tracker pool's `spare_idx_q`), while the
-  estimate after repair keeps +2.0 ps. The device's own synthesis check reads only its macro
-  counts, and the device figures above are from before the snoop tag widened.
 - The link and host port shares of `mutants/home_table.tsv` are not yet in CI: their run over the
   rebuilt home did not finish in this session (H15 killed so far). Their new tests are in the
   list.
@@ -292,17 +299,45 @@ first.
 - The home's testbenches compile the primitives that the device and the home share twice, which
   the simulator accepts with a warning, and they run in the simulator only, not under Verilator
   in CI.
+- The home testbench still skips reads of the lines that a reset of the home or a failed memory
+  write may have lost, for 2,000 to 3,000 cycles after a reset of the home and 400 cycles after a
+  failed write, and then takes memory's content as their value.
+  After a device reset, the reset device's own writes that completed before the reset stay legal
+  values of their lines, although their data is lost, and a write accepted before an alternative
+  value was formed but completed after it does not retire that alternative.
+- No directed port-level test sends a snoop answer with data that is still inside the home when
+  its device's link falls. The top-level device resets reach that case by chance (seed 2 of
+  `home.reset_device.2`).
 
-- The register-to-register margin of `make synth` (+61.4 ps in the written netlist, +8.3 ps by the
-  estimate after repair) is thin at full size. The layout at `Sets=16` keeps +459.2 ps at WC.
+- The device's layout, its equivalence with the RTL and the gate-level runs were measured on the
+  first form of the read park, not on the present RTL, whose S0 pick and park changed after them.
+  The layout of the present RTL did not finish in this session.
+- Write beats of one bank that wait for a tracker or a table entry are held in that bank, four in
+  the replay queue and seven more in the bank's and the port's write queues. The next write beat
+  of that bank then holds the W channel, so writes of the other banks wait too, while reads go on.
+  W beats carry no ID and are taken in order, so the bound stays, and the interface states it.
+- A tracker or table spare refilled for a parked read can be taken first by a new operation that
+  is already in S1 or S2 (review finding DR-23). Nothing bounds how often that repeats, and no
+  test measures the wait of a parked read under a stream of misses.
+- The pipeline model keeps one replay queue for reads and writes. The read park and the split of
+  the bank input are not model-checked.
+- The device's own synthesis check reads only its macro counts, not its slack.
+- The full-size written netlist of `make synth` misses 333 MHz before repair by 36.6 ps at 10
+  endpoints, while the estimate after repair keeps +11.1 ps. The worst paths run from `s2_q` of a
+  bank into the read park's sleep flags and tracker-wait count (the S2 rejection that pushes a
+  read and the rotation of the park head both hang on it), and from the replay queue's valid flags
+  through the S0 pick into the pseudo-LRU read, which the turns of the park and the replay queue
+  lengthened. The first form of the park, without the turns and the rotation, kept +2.9 ps. Neither
+  path has been shortened yet, for example by pushing a rejected read a cycle after S2.
 - The pins of the 128x64 register file route clean only at some horizontal offsets from the track
   grid. `syn/pnr/macro_snap.tcl` moves those macros onto offsets found by routing one macro alone,
   and the offsets must be measured again after a change of router or tracks.
 - The ports are timed against one latency of the virtual clock (600 ps, the tree at WC) at both
   corners. Input hold at BC is therefore checked about 260 ps optimistically and rests on the
-  100 ps input minimum. The 600 ps and 340 ps tree figures come from the routed layout and must be
-  measured again when the clock tree changes.
-- The hold margin at BC after extraction is 7.2 ps. The repair keeps 10 ps after global route, and
+  100 ps input minimum. The 600 ps and 340 ps tree figures come from an earlier routed layout and
+  were not measured again on the present one, whose tree changed with the read park and the port
+  loads.
+- The hold margin at BC after extraction is 5.4 ps. The repair keeps 10 ps after global route, and
   the flow repairs nothing after detailed route.
 - No DRC or LVS deck beyond the router's own check has been run on the GDS, because the platform
   has none.
