@@ -217,13 +217,14 @@ through scripted device links, so that it can send messages that no state expect
 | layout at `Sets=16`, size | none given | 715,232 cells without fill and tap cells, 148 macros placed, die 591.7 x 591.7 um at 35% utilization | `make pnr PNR_STAGE=finish` |
 | layout netlist against the RTL | equivalent | equivalent, 715,232 cells, 21,737 compare points, the 148 macros compared at their pins, 1,453 s | `make equivalence NETLIST=build/pnr/flow/results/asap7/chc_dcc_16/base/6_final.v` |
 | synthesized `Sets=16` netlist against the RTL, unit by unit | equivalent | 11 of 11 checks equivalent (seven units, the four banks each checked, and the top) | `make equivalence` |
-| synthesized `Sets=16` netlist in four-state simulation from X | one top-level test passes, every control output known after reset | `hot_set` (12,492 cycles) and `reset_one_instance` (6,953 cycles) pass on seed 1, and all 20 control outputs of each instance are known in every cycle from the first edge in reset | `make gls` |
+| synthesized `Sets=16` netlist in four-state simulation from X | one top-level test passes, every control output known after reset | `hot_set` (12,870 cycles) and `reset_one_instance` (6,781 cycles) pass on seed 1, and all 20 control outputs of each instance are known in every cycle from the first edge in reset | `make gls` |
 
-The full-size synthesis figures above are those of the present RTL and constraints. The layout,
-layout equivalence and gate-level figures were measured with the present constraints on the first
-form of the read park, before the park took turns with the replay queue and moved a head that
-cannot leave to the tail. Those two changes touch only the S0 pick and the park of each bank, and
-a layout of the present RTL was started but did not finish in this session. The unit-by-unit
+The full-size synthesis and gate-level figures above are those of the present RTL and
+constraints. The layout and layout equivalence figures were measured with the present constraints
+on the first form of the read park, before the park took turns with the replay queue and moved a
+head that cannot leave to the tail. Those two changes touch only the S0 pick and the park of each
+bank, and a layout of the present RTL was started but stopped unfinished in this session, to leave
+memory to the regression. The unit-by-unit
 equivalence of the synthesized netlist was measured before the home snoop tag widened from 8 to 9
 bits and before the read park, and was not run again.
 
@@ -309,9 +310,11 @@ first.
   its device's link falls. The top-level device resets reach that case by chance (seed 2 of
   `home.reset_device.2`).
 
-- The device's layout, its equivalence with the RTL and the gate-level runs were measured on the
-  first form of the read park, not on the present RTL, whose S0 pick and park changed after them.
-  The layout of the present RTL did not finish in this session.
+- The device's layout and its equivalence with the RTL were measured on the first form of the
+  read park, not on the present RTL, whose S0 pick and park changed after them. The layout of the
+  present RTL was stopped unfinished in this session. Its synthesis at `Sets=16` kept +111.3 ps by
+  the estimate and -209.2 ps in the written netlist before repair, on a path of the tag bypass
+  into `s2_lookup_q`.
 - Write beats of one bank that wait for a tracker or a table entry are held in that bank, four in
   the replay queue and seven more in the bank's and the port's write queues. The next write beat
   of that bank then holds the W channel, so writes of the other banks wait too, while reads go on.
