@@ -246,7 +246,8 @@ Read park
 
 The read park is a FIFO of 128 places per bank, one per read slot of the port, held in the RAM
 wrapper with a registered head. Every read that S2 rejects, new or replayed from the park, is
-pushed at the tail with its reason. Only the head is judged. It leaves for S0 once its reason has
+pushed at the tail with its reason in the following cycle, through a register that keeps the S2
+decision off the park's flags. Only the head is judged. It leaves for S0 once its reason has
 cleared, and a head that cannot leave is moved to the tail in the same cycle without a bank pass,
 so a read whose reason has cleared reaches the head within as many cycles as there are reads in
 the park. Every read inside a bank holds one of the port's read slots, so a rejected read always
@@ -255,7 +256,8 @@ finds a place.
 A read that waits for a table entry or for a fill sleeps, and a sleep flag is kept per place in
 flops. A fill or an invalidation (a snoop, a flush step or a failed fill writing a way to I) in S2
 of the bank wakes every parked read in the following cycle, because either can make the read's
-line a hit or give it a way that needs no eviction. A read that waits for a table entry also
+line a hit or give it a way that needs no eviction. The wake is registered like the push, so an
+operation in S2 behind a rejected read still wakes it. A read that waits for a table entry also
 leaves while the table spare is valid. A read that waits for a tracker leaves only while the
 tracker spare is valid. The head's copy of its sleep flag is registered.
 

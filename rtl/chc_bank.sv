@@ -112,6 +112,7 @@ module chc_bank
   logic prefer_new_q;
   logic prefer_park_q;
   logic park_go;
+  logic park_yield;
   logic new_can;
   op_ctl_t s0_op;
   logic hold;
@@ -169,8 +170,10 @@ module chc_bank
   logic park_head_ready;
   logic park_head_spare;
   cl_read_t park_head_op;
-  cl_read_t park_push_op;
   logic park_push;
+  logic park_push_q;
+  cl_read_t park_push_op_q;
+  park_wait_t park_wait_q;
   logic [ParkCountWidth-1:0] park_count;
   logic [ParkCountWidth-1:0] park_trk_count;
   logic park_trk_full;
@@ -283,18 +286,20 @@ module chc_bank
 
   // the replay queue and the park take turns while both can go, so that a stream of write
   // misses in the replay queue does not take every tracker spare from the parked reads
-  assign pick_replay = replay_req && !snp_req && !fill_req && !(park_go && prefer_park_q);
+  assign pick_replay = replay_req && !snp_req && !fill_req && !(park_req && prefer_park_q);
 
   // a park head that a change of the tags woke alternates with new operations, so parked reads
   // that all wake at once do not shut out hits. a head that leaves on its spare goes first, which
-  // keeps the spares in arrival order
+  // keeps the spares in arrival order. Only the park and the new operations look at new_can, so
+  // the write queue's probe of the replay queue stays off the replay head's select
   assign new_can = new_req && !init_active_q && !flush_req;
-  assign park_go = park_req && !(new_can && prefer_new_q && !park_head_spare);
+  assign park_yield = prefer_new_q && !park_head_spare;
+  assign park_go = park_req && (replay_req || !(new_can && park_yield));
   assign pick_park = park_go && !snp_req && !fill_req && !pick_replay;
   assign pick_init = init_active_q && !snp_req && !fill_req && !replay_req && !park_req;
   assign pick_flush = flush_req && !init_active_q && !snp_req && !fill_req && !replay_req &&
       !park_req;
-  assign pick_new = new_can && !snp_req && !fill_req && !replay_req && !pick_park;
+  assign pick_new = new_can && !snp_req && !fill_req && !replay_req && (!park_req || park_yield);
   assign pick_write = pick_new && wr_new_req && (!rd_new_req || prefer_write_q);
   assign pick_read = pick_new && !pick_write;
 
@@ -501,18 +506,38 @@ module chc_bank
       .count_o          (replay_count)
   );
 
-  // every read rejected in S2, new or from the park, goes to the park's tail
+  // every read rejected in S2, new or from the park, goes to the park's tail one cycle later, so
+  // that the decision does not reach the park's flags in the same cycle. The wake below is
+  // registered too, so a fill or an invalidation in S2 behind the read still wakes it
   assign park_push = decision.reject && !s2_q.write;
-  assign park_push_op = '{line: s2_q.line, local_line: s2_q.local_line, idx: s2_q.idx};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_push_q <= 1'b0;
+    end else begin
+      park_push_q <= park_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (park_push) begin
+      park_push_op_q <= '{line: s2_q.line, local_line: s2_q.local_line, idx: s2_q.idx};
+      park_wait_q <= '{
+          tracker: decision.wait_tracker,
+          entry: decision.wait_table,
+          fill: decision.wait_fill
+      };
+    end
+  end
 
   chc_bank_park u_park (
       .clk_i,
       .rst_ni,
-      .push_i           (park_push),
-      .push_op_i        (park_push_op),
-      .wait_tracker_i   (decision.wait_tracker),
-      .wait_table_i     (decision.wait_table),
-      .wait_fill_i      (decision.wait_fill),
+      .push_i           (park_push_q),
+      .push_op_i        (park_push_op_q),
+      .wait_tracker_i   (park_wait_q.tracker),
+      .wait_table_i     (park_wait_q.entry),
+      .wait_fill_i      (park_wait_q.fill),
       .head_valid_o     (park_head_valid),
       .head_ready_o     (park_head_ready),
       .head_spare_o     (park_head_spare),

@@ -41,6 +41,13 @@ package chc_bank_pkg;
     slot_t idx;
   } cl_read_t;
 
+  // the reason a read rejected in S2 waits (a tracker, a table entry or a fill), one bit at most
+  typedef struct packed {
+    logic tracker;
+    logic entry;
+    logic fill;
+  } park_wait_t;
+
   // the wait for a fill is kept per place in flops, outside the entry
   typedef struct packed {
     cl_read_t op;
