@@ -250,7 +250,9 @@ pushed at the tail with its reason in the following cycle, through a register th
 decision off the park's flags. Only the head is judged. It leaves for S0 once its reason has
 cleared, and a head that cannot leave is moved to the tail in the same cycle without a bank pass,
 so a read whose reason has cleared reaches the head within as many cycles as there are reads in
-the park. Every read inside a bank holds one of the port's read slots, so a rejected read always
+the park. A full park keeps its head in place instead, because the FIFO takes no push while it is
+full, even in the cycle of a pop. All 128 read slots are then parked in this bank, so no read
+waits behind the head except other parked reads. Every read inside a bank holds one of the port's read slots, so a rejected read always
 finds a place.
 
 A read that waits for a table entry or for a fill sleeps, and a sleep flag is kept per place in

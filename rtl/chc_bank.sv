@@ -290,8 +290,8 @@ module chc_bank
 
   // a park head that a change of the tags woke alternates with new operations, so parked reads
   // that all wake at once do not shut out hits. a head that leaves on its spare goes first, which
-  // keeps the spares in arrival order. Only the park and the new operations look at new_can, so
-  // the write queue's probe of the replay queue stays off the replay head's select
+  // keeps the spares in arrival order. the replay head's pick does not look at new_can, which
+  // keeps the write queue's probe of the replay queue off it
   assign new_can = new_req && !init_active_q && !flush_req;
   assign park_yield = prefer_new_q && !park_head_spare;
   assign park_go = park_req && (replay_req || !(new_can && park_yield));
@@ -506,9 +506,9 @@ module chc_bank
       .count_o          (replay_count)
   );
 
-  // every read rejected in S2, new or from the park, goes to the park's tail one cycle later, so
-  // that the decision does not reach the park's flags in the same cycle. The wake below is
-  // registered too, so a fill or an invalidation in S2 behind the read still wakes it
+  // a read rejected in S2 reaches the park's tail a cycle later, which keeps the decision off
+  // the park's flags. the wake is registered as well, so a change of the tags in S2 behind the
+  // read still wakes it. the payload loads every cycle to keep the reject off its enables
   assign park_push = decision.reject && !s2_q.write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -520,14 +520,12 @@ module chc_bank
   end
 
   always_ff @(posedge clk_i) begin
-    if (park_push) begin
-      park_push_op_q <= '{line: s2_q.line, local_line: s2_q.local_line, idx: s2_q.idx};
-      park_wait_q <= '{
-          tracker: decision.wait_tracker,
-          entry: decision.wait_table,
-          fill: decision.wait_fill
-      };
-    end
+    park_push_op_q <= '{line: s2_q.line, local_line: s2_q.local_line, idx: s2_q.idx};
+    park_wait_q <= '{
+        tracker: decision.wait_tracker,
+        table_entry: decision.wait_table,
+        fill: decision.wait_fill
+    };
   end
 
   chc_bank_park u_park (
@@ -536,7 +534,7 @@ module chc_bank
       .push_i           (park_push_q),
       .push_op_i        (park_push_op_q),
       .wait_tracker_i   (park_wait_q.tracker),
-      .wait_table_i     (park_wait_q.entry),
+      .wait_table_i     (park_wait_q.table_entry),
       .wait_fill_i      (park_wait_q.fill),
       .head_valid_o     (park_head_valid),
       .head_ready_o     (park_head_ready),
@@ -565,7 +563,8 @@ module chc_bank
   // once four reads wait for trackers, new reads wait at the port, because more parked reads
   // would hold read slots that a miss stream needs. every tracker is busy then, and the
   // interface leaves free whether hits wait behind misses
-  assign park_trk_full = park_trk_count >= ParkCountWidth'(ReplayDepth);
+  assign park_trk_full = (park_trk_count + ParkCountWidth'(park_push_q && park_wait_q.tracker)) >=
+      ParkCountWidth'(ReplayDepth);
 
   // more reads wait than the replay queue could have held
   assign park_deep = park_count > ParkCountWidth'(ReplayDepth);

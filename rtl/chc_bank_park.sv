@@ -55,12 +55,13 @@ module chc_bank_park
   // a read that waits for a table entry or a fill sleeps until the bank's tags change, since a
   // fill or an invalidation can make its line a hit or free a victim without an eviction. a read
   // that waits for a tracker needs the spare in any case
-  assign push_entry  = '{op: push_op_i, wait_tracker: wait_tracker_i, wait_table: wait_table_i};
+  assign push_entry = '{op: push_op_i, wait_tracker: wait_tracker_i, wait_table: wait_table_i};
   assign push_asleep = wait_table_i || wait_fill_i;
 
   // a head that cannot leave goes to the tail without a bank pass, so a read behind it whose
-  // reason has cleared is not held. a push from S2 takes the cycle instead
-  assign rotate = head_valid_o && !head_ready_o && !push_i;
+  // reason has cleared is not held. a push from S2 takes the cycle instead, and a full park keeps
+  // its head in place, because the FIFO takes no push while full even with a pop
+  assign rotate = head_valid_o && !head_ready_o && !push_i && !full;
   assign fifo_push = push_i || rotate;
   assign fifo_pop = pop_i || rotate;
   assign fifo_entry = push_i ? push_entry : head;
@@ -144,6 +145,7 @@ module chc_bank_park
   `CHC_COVER(ParkNotEmpty, head_valid_o)
   `CHC_COVER(ParkDeep, count_o > ParkCountWidth'(ReplayDepth))
   `CHC_COVER(HeadRotates, rotate && (count_o > ParkCountWidth'(1)))
+  `CHC_COVER(FullHeadWaits, full && head_valid_o && !head_ready_o)
   `CHC_COVER(HeadWaitsTracker, head_valid_o && head.wait_tracker && !trk_spare_valid_i)
   `CHC_COVER(HeadWaitsTable, head_valid_o && head.wait_table && !wbt_spare_valid_i)
   `CHC_COVER(HeadWaitsFill, head_valid_o && head_asleep_q && !head.wait_table)

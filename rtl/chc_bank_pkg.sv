@@ -44,7 +44,7 @@ package chc_bank_pkg;
   // the reason a read rejected in S2 waits (a tracker, a table entry or a fill), one bit at most
   typedef struct packed {
     logic tracker;
-    logic entry;
+    logic table_entry;
     logic fill;
   } park_wait_t;
 
