@@ -184,6 +184,18 @@ round trip plus 64 cycles of the RspI (75 cycles at the default latency), again 
 withheld. The set is chosen so that no older read of the same ID holds back the R of its waiting
 reads, and the run must end with 75 evictions, all acknowledged.
 
+``table_full_spread_hits`` fills the table from all four banks. Every way of four sets per bank
+is made dirty, three other lines per bank are read, and with every WbAck withheld 28 read misses
+go to the dirty sets of each bank. After 2,000 cycles without an eviction the test requires
+exactly 64 evictions and at least four accepted misses per bank waiting for an entry. One read of
+a kept line per bank must then return its R within 64 cycles, and once the WbAcks are released
+every read must complete with the expected data and all 112 evictions must be acknowledged.
+
+The bank test ``park_full`` fills one bank's read park. Eight sets are made dirty, the table
+model offers no spare, and 128 read misses (one per read slot) go to those sets. The park must
+hold 128 reads on each of 200 cycles, and once the spare returns every slot must be answered
+exactly once with its line's data within 4,000 cycles.
+
 
 Gate-level simulation
 =====================

@@ -941,6 +941,10 @@ task chc_bhome::run_home_test(string name, output bit handled);
     test = chc_table_wait_test_create(name, this);
     handled = test != null;
   end
+  if (!handled) begin
+    test = chc_table_spread_test_create(name, this);
+    handled = test != null;
+  end
   if (!handled) return;
   if (cluster == null) begin
     report_error($sformatf("%s: no cluster traffic given to the home", name));

@@ -1495,6 +1495,129 @@ package tb_bank_pkg;
       wait_idle();
     endtask
 
+    // Read misses of sets whose ways are all dirty wait for a table entry until the park holds
+    // one read for every read slot of the port. Nothing can leave while the table offers no
+    // spare, so the park must stay full for FullHold cycles. Once the spare returns, every read
+    // must be answered exactly once with its line's data within AnswerWait cycles.
+    task automatic test_park_full();
+      localparam int unsigned ParkDepth = chc_bank_pkg::ParkDepth;
+      localparam int unsigned FirstSet = 8;
+      localparam int unsigned DirtySets = 8;
+      localparam int unsigned FillWait = 2000;
+      localparam int unsigned FullHold = 200;
+      localparam int unsigned AnswerWait = 4000;
+      line_t expected[ParkDepth];
+      int unsigned answers[ParkDepth];
+      int unsigned peak;
+      int unsigned full_cycles;
+      int unsigned held;
+      int unsigned answered;
+      int unsigned tag;
+      bit watching;
+      longint unsigned start;
+      longint unsigned answer_cycles;
+      peak = 0;
+      full_cycles = 0;
+      answered = 0;
+      tag = 800;
+      watching = 1'b1;
+      foreach (answers[i]) begin
+        answers[i] = 0;
+      end
+
+      // every way of the dirty sets written
+      for (int unsigned set = FirstSet; set < FirstSet + DirtySets; set++) begin
+        for (int unsigned way = 0; way < Ways; way++) begin
+          push_op(1'b1, line_at(set, tag), 0);
+          tag++;
+        end
+      end
+      wait_idle(5);
+      for (int unsigned set = FirstSet; set < FirstSet + DirtySets; set++) begin
+        for (int unsigned way = 0; way < Ways; way++) begin
+          if (sb.way_of(set, way).state != StM) begin
+            fail($sformatf(
+                 "way %0d of set %0d is %s, not M", way, set, sb.way_of(set, way).state.name()));
+          end
+        end
+      end
+
+      // park depth and answers, seen on every edge
+      fork
+        while (watching) begin
+          @(posedge vif.clk);
+          if (vif.park_count > peak) begin
+            peak = vif.park_count;
+          end
+          if (vif.park_count == ParkDepth) begin
+            full_cycles++;
+          end
+          if (vif.rsp_valid && vif.rsp_ready && !vif.rsp.write) begin
+            answers[vif.rsp.idx]++;
+            answered++;
+            if (vif.rsp.err || (vif.rsp.data !== mem_read(expected[vif.rsp.idx]))) begin
+              fail($sformatf(
+                   "read slot %0d of line %h answered with the wrong data",
+                   vif.rsp.idx,
+                   expected[vif.rsp.idx]
+                   ));
+            end
+          end
+        end
+      join_none
+
+      // the table offers no spare, and one read miss per read slot
+      cfg_entries = 0;
+      for (int unsigned i = 0; i < ParkDepth; i++) begin
+        push_op(1'b0, line_at(FirstSet + i % DirtySets, tag), 0);
+        tag++;
+      end
+      start = cycle;
+      while ((vif.park_count != ParkDepth) && (cycle - start < FillWait)) @(posedge vif.clk);
+      if (vif.park_count != ParkDepth) begin
+        fail($sformatf(
+             "park peaked at %0d reads of %0d within %0d cycles", peak, ParkDepth, FillWait));
+      end
+      foreach (expected[i]) begin
+        if (!sb.reads[i].valid) begin
+          fail($sformatf("read slot %0d is not open with the park full", i));
+        end
+        expected[i] = sb.reads[i].line;
+      end
+
+      // nothing can leave, so the park must stay full
+      held = 0;
+      repeat (FullHold) begin
+        @(posedge vif.clk);
+        held += (vif.park_count == ParkDepth);
+      end
+      if (held != FullHold) begin
+        fail($sformatf("park full for %0d of %0d cycles without a spare", held, FullHold));
+      end
+
+      // the spare returns, and every read is answered once
+      cfg_entries = TableEntries;
+      start = cycle;
+      while ((answered < ParkDepth) && (cycle - start < AnswerWait)) @(posedge vif.clk);
+      answer_cycles = cycle - start;
+      repeat (20) @(posedge vif.clk);
+      watching = 1'b0;
+      $display(
+          "MEASURE bank_park_full peak %0d, full %0d cycles, %0d of %0d answered in %0d cycles",
+          peak, full_cycles, answered, ParkDepth, answer_cycles);
+      foreach (answers[i]) begin
+        if (answers[i] != 1) begin
+          fail($sformatf("read slot %0d answered %0d times", i, answers[i]));
+        end
+      end
+      if (answered < ParkDepth) begin
+        fail($sformatf(
+             "%0d of %0d parked reads answered within %0d cycles", answered, ParkDepth, AnswerWait
+             ));
+      end
+      wait_idle();
+    endtask
+
     task automatic test_flush();
       region_addr_t region;
       line_t other_window;
@@ -1940,6 +2063,7 @@ package tb_bank_pkg;
             "snoop_rules": test_snoop_rules();
             "all_pending": test_all_pending();
             "park_hits": test_park_hits();
+            "park_full": test_park_full();
             "flush": test_flush();
             "errors": test_errors();
             "order": test_order();
