@@ -196,6 +196,12 @@ model offers no spare, and 128 read misses (one per read slot) go to those sets.
 hold 128 reads on each of 200 cycles, and once the spare returns every slot must be answered
 exactly once with its line's data within 4,000 cycles.
 
+The bank test ``park_turn`` reaches the one pick in which the replay head and a woken park head
+can both go on the park's turn while a new read waits with its own turn due. Write misses wait in
+the replay queue for a tracker, reads of one line sleep in the park behind its fill, and hits wait
+in the input queue when the fill frees a tracker and wakes the park. The test counts the cycles of
+that case, fails if there is none, and requires the park head to be picked in each of them.
+
 
 Gate-level simulation
 =====================

@@ -41,6 +41,19 @@ module tb_bank;
   assign vif.replay_count = 4'(u_dut.replay_count);
   assign vif.park_count = 8'(u_dut.park_count);
 
+  assign vif.snp_req = u_dut.snp_req;
+  assign vif.fill_req = u_dut.fill_req;
+  assign vif.replay_req = u_dut.replay_req;
+  assign vif.park_req = u_dut.park_req;
+  assign vif.park_head_spare = u_dut.park_head_spare;
+  assign vif.prefer_park = u_dut.prefer_park_q;
+  assign vif.prefer_new = u_dut.prefer_new_q;
+  assign vif.new_can = u_dut.new_can;
+  assign vif.pick_replay = u_dut.pick_replay;
+  assign vif.pick_park = u_dut.pick_park;
+  assign vif.pick_new = u_dut.pick_new;
+  assign vif.advance = u_dut.advance;
+
   // a cluster operation that S2 does not reject, in the order in which it takes effect
   assign vif.s2_taken = u_dut.s2_valid_q && (u_dut.s2_q.kind == chc_bank_pkg::OpCluster) &&
       !u_dut.decision.reject;

@@ -48,4 +48,18 @@ interface tb_bank_if
   line_t               s2_line;
   list_req_t           s2_req;
 
+  // S0 requests, turns and picks
+  logic                snp_req;
+  logic                fill_req;
+  logic                replay_req;
+  logic                park_req;
+  logic                park_head_spare;
+  logic                prefer_park;
+  logic                prefer_new;
+  logic                new_can;
+  logic                pick_replay;
+  logic                pick_park;
+  logic                pick_new;
+  logic                advance;
+
 endinterface

@@ -1618,6 +1618,145 @@ package tb_bank_pkg;
       wait_idle();
     endtask
 
+    // One tracker serves a read miss whose list is full, so further reads of its line sleep in
+    // the park, while write misses fill the replay queue for want of a spare. The fill of that
+    // line wakes the park and frees the tracker, and every tracker is offered from then on, with
+    // read hits queued behind. Whenever the replay head and a woken park head can both go with
+    // the park's turn due over the replay queue and a new operation's turn due over the park,
+    // the park head must be picked.
+    task automatic test_park_turn();
+      localparam int unsigned FillSet = 2;
+      localparam int unsigned FirstWriteSet = 4;
+      localparam int unsigned FirstHitSet = 10;
+      localparam int unsigned HitSets = 4;
+      localparam int unsigned Sleepers = 6;
+      localparam int unsigned Hits = 12;
+      localparam int unsigned Writes = chc_bank_pkg::ReplayDepth + 2;
+      localparam int unsigned SetupWait = 2000;
+      localparam int unsigned FillWait = 500;
+      localparam int unsigned DrainWait = 5000;
+      line_t fill_line;
+      line_t hits[Hits];
+      int unsigned tag;
+      int unsigned in_case;
+      int unsigned park_picks;
+      int unsigned wrong_picks;
+      longint unsigned first_wrong;
+      longint unsigned start;
+      bit watching;
+      bit in_turn;
+      tag = 900;
+      in_case = 0;
+      park_picks = 0;
+      wrong_picks = 0;
+      first_wrong = 0;
+      watching = 1'b1;
+
+      // lines that the new reads will hit on
+      foreach (hits[i]) begin
+        hits[i] = line_at(FirstHitSet + i % HitSets, tag);
+        tag++;
+        push_op(1'b1, hits[i], 0);
+      end
+      wait_idle(5);
+
+      // the S0 case, seen on every edge
+      fork
+        while (watching) begin
+          @(posedge vif.clk);
+          in_turn = !vif.snp_req && !vif.fill_req && vif.replay_req && vif.park_req &&
+              !vif.park_head_spare && vif.prefer_park && vif.new_can && vif.prefer_new;
+          if (in_turn) begin
+            in_case++;
+            if (vif.pick_park && !vif.pick_replay && !vif.pick_new) begin
+              park_picks += vif.advance;
+            end else begin
+              if (wrong_picks == 0) begin
+                first_wrong = cycle;
+              end
+              wrong_picks++;
+            end
+          end
+        end
+      join_none
+
+      // one tracker, taken by a read miss and its full list, and held without a grant
+      cfg_hold_go = 1'b1;
+      cfg_trackers = 1;
+      fill_line = line_at(FillSet, tag);
+      tag++;
+      for (int unsigned i = 0; i < ListDepth + Sleepers; i++) begin
+        push_op(1'b0, fill_line, 0);
+      end
+
+      // write misses find no spare, the first of them fill the replay queue
+      for (int unsigned i = 0; i < Writes; i++) begin
+        push_op(1'b1, line_at(FirstWriteSet + i, tag), 0, random_strb());
+        tag++;
+      end
+      start = cycle;
+      while (((vif.park_count != Sleepers) || (vif.replay_count != chc_bank_pkg::ReplayDepth)) &&
+             (cycle - start < SetupWait)) begin
+        @(posedge vif.clk);
+      end
+      repeat (20) @(posedge vif.clk);
+      if (vif.park_count != Sleepers) begin
+        fail($sformatf("park holds %0d reads, expected %0d", vif.park_count, Sleepers));
+      end
+      if (vif.replay_count != chc_bank_pkg::ReplayDepth) begin
+        fail($sformatf("replay queue holds %0d writes", vif.replay_count));
+      end
+
+      // the grant comes, the fill is taken and the hits queue behind it
+      cfg_hold_go = 1'b0;
+      start = cycle;
+      while (!vif.fill_take && (cycle - start < FillWait)) @(posedge vif.clk);
+      if (!vif.fill_take) begin
+        fail($sformatf("no fill taken within %0d cycles of the grant", FillWait));
+      end
+      foreach (hits[i]) begin
+        push_op(1'b0, hits[i], 0);
+      end
+
+      // the fill frees its tracker in S2, and every tracker is offered from the same edge
+      while ((vif.trk_update.cmd != TrkFillRetire) && (cycle - start < FillWait)) begin
+        @(posedge vif.clk);
+      end
+      if (vif.trk_update.cmd != TrkFillRetire) begin
+        fail($sformatf("the fill freed no tracker within %0d cycles of the grant", FillWait));
+      end
+      cfg_trackers = Trackers;
+
+      // everything drains
+      start = cycle;
+      while (((ops.size() != 0) || (sb.open_ops() != 0)) && (cycle - start < DrainWait)) begin
+        @(posedge vif.clk);
+      end
+      if ((ops.size() != 0) || (sb.open_ops() != 0)) begin
+        fail($sformatf(
+             "%0d operations queued and %0d open after %0d cycles",
+             ops.size(),
+             sb.open_ops(),
+             DrainWait
+             ));
+      end
+      repeat (20) @(posedge vif.clk);
+      watching = 1'b0;
+      $display("MEASURE bank_park_turn %0d cycles in the case, %0d park picks, %0d other picks",
+               in_case, park_picks, wrong_picks);
+      if (in_case == 0) begin
+        fail("the park's turn over both the replay queue and new reads was never reached");
+      end
+      if (wrong_picks != 0) begin
+        fail($sformatf(
+             "%0d cycles in the case picked other than the park head, first at cycle %0d",
+             wrong_picks,
+             first_wrong
+             ));
+      end
+      wait_idle();
+    endtask
+
     task automatic test_flush();
       region_addr_t region;
       line_t other_window;
@@ -2064,6 +2203,7 @@ package tb_bank_pkg;
             "all_pending": test_all_pending();
             "park_hits": test_park_hits();
             "park_full": test_park_full();
+            "park_turn": test_park_turn();
             "flush": test_flush();
             "errors": test_errors();
             "order": test_order();
