@@ -1507,7 +1507,7 @@ package tb_bank_pkg;
       localparam int unsigned FullHold = 200;
       localparam int unsigned AnswerWait = 4000;
       line_t expected[ParkDepth];
-      int unsigned answers[ParkDepth];
+      int unsigned reads_before;
       int unsigned peak;
       int unsigned full_cycles;
       int unsigned held;
@@ -1521,9 +1521,6 @@ package tb_bank_pkg;
       answered = 0;
       tag = 800;
       watching = 1'b1;
-      foreach (answers[i]) begin
-        answers[i] = 0;
-      end
 
       // every way of the dirty sets written
       for (int unsigned set = FirstSet; set < FirstSet + DirtySets; set++) begin
@@ -1543,6 +1540,7 @@ package tb_bank_pkg;
       end
 
       // park depth and answers, seen on every edge
+      reads_before = sb.reads_done;
       fork
         while (watching) begin
           @(posedge vif.clk);
@@ -1552,17 +1550,7 @@ package tb_bank_pkg;
           if (vif.park_count == ParkDepth) begin
             full_cycles++;
           end
-          if (vif.rsp_valid && vif.rsp_ready && !vif.rsp.write) begin
-            answers[vif.rsp.idx]++;
-            answered++;
-            if (vif.rsp.err || (vif.rsp.data !== mem_read(expected[vif.rsp.idx]))) begin
-              fail($sformatf(
-                   "read slot %0d of line %h answered with the wrong data",
-                   vif.rsp.idx,
-                   expected[vif.rsp.idx]
-                   ));
-            end
-          end
+          answered = sb.reads_done - reads_before;
         end
       join_none
 
@@ -1605,12 +1593,13 @@ package tb_bank_pkg;
       $display(
           "MEASURE bank_park_full peak %0d, full %0d cycles, %0d of %0d answered in %0d cycles",
           peak, full_cycles, answered, ParkDepth, answer_cycles);
-      foreach (answers[i]) begin
-        if (answers[i] != 1) begin
-          fail($sformatf("read slot %0d answered %0d times", i, answers[i]));
+      // the scoreboard checks the data of each answer and fails an answer to an idle slot
+      foreach (expected[i]) begin
+        if (sb.reads[i].valid) begin
+          fail($sformatf("read slot %0d of line %h never answered", i, expected[i]));
         end
       end
-      if (answered < ParkDepth) begin
+      if (answered != ParkDepth) begin
         fail($sformatf(
              "%0d of %0d parked reads answered within %0d cycles", answered, ParkDepth, AnswerWait
              ));
