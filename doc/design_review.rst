@@ -345,6 +345,24 @@ recomputed the streaming figure with a cycle model of the trackers, table and re
      - No fault in the design. The park is built on the FIFO primitive, which loads its head
        from the push while its RAM part is empty and never reads the word being written.
      - Unit runs ``prims.fifo``.
+   * - DR-30
+     - All 128 read slots are parked in one bank while the table offers no spare. The head cannot
+       leave and is moved to the tail by a push and a pop in one cycle, but the FIFO takes no push
+       while full, so the head read and its slot are lost.
+     - high
+     - A full park keeps its head in place. No read other than the parked ones can wait behind
+       it then.
+     - Bank unit run ``bank.park_full``.
+   * - DR-31
+     - Full-size synthesis missed 333 MHz on paths from the S2 decision into the park's sleep
+       flags, and from the replay queue through the write queue's probe into the S0 pick and
+       the tag and pseudo-LRU read address.
+     - medium
+     - A rejected read reaches the park a cycle after S2, with its payload loaded every cycle.
+       The replay head yields to the park on the park's turn alone, so its pick does not depend
+       on the new operations.
+     - ``make synth`` (full size) and ``make pnr PNR_STAGE=finish``, and the bank and top-level
+       runs of the park and of the table-full cases.
 
 
 Home agent
