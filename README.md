@@ -108,9 +108,9 @@ checking that the tools are installed.
 | `make equivalence` | equivalence of the `Sets=16` instance with the RTL, outside CI. Without `NETLIST` a netlist that keeps the seven units is checked unit by unit, and `NETLIST=FILE` checks a flat netlist (such as the layout's `6_final.v`) or a layout database whole |
 | `make gls` | the synthesized `Sets=16` netlist of `make pnr` in all four instances of the top-level testbench, from X, tests `hot_set` and `reset_one_instance`, with every control output checked known, outside CI |
 
-The last complete run of `.ci/run` on the CI machine, with the answer lanes and before the read
-park, took 84 minutes (5,018 s), against an aim of half an hour. The machine's load is not known
-here.
+The last complete run of `.ci/run` on the CI machine, with the read park and before its push was
+registered, took 84 minutes (5,035 s), against an aim of half an hour. The machine's load is not
+known here.
 The test step starts the runs that took longest in an earlier run first, from
 `dv/run_times.txt`, which `dv/run_tests.py` writes into the build folder as `times.txt` after
 each list run. The tools behind each
@@ -199,6 +199,7 @@ through scripted device links, so that it can send messages that no state expect
 | snoop without conflict, SNP in to SRSP out | 12 cycles | 8 | `make test`, runs `top.snoop_latency.1` and `.2` |
 | race rate in hot-set runs, misses and snoops meeting a pending writeback | one per 500 cycles per instance | one per 48.6 to 94.4 cycles | `make test`, runs `top.hot_set.*` and `top16.hot_set.*` |
 | read hits of all four banks while misses of bank 0 fill the table and WbAck is withheld | hits go on (test bound 64 cycles from the AR) | 12 of 12 within 30 cycles, with read misses and with write misses waiting | `make test`, runs `top.table_full_hits.1` and `top.table_full_write_hits.1`, and their `top16` twins |
+| read hits of all four banks while misses of every bank fill the table (at least four waiting per bank) and WbAck is withheld | hits go on (test bound 64 cycles from the AR) | 4 of 4 within 20 cycles | `make test`, run `top.table_full_spread_hits.1` and its `top16` twin |
 | line coverage of `rtl/`, four exclusions | 90% | 100.0% (1,919 of 1,919), 99.5% without exclusions | `make coverage` |
 | branch coverage of `rtl/`, four exclusions | 90% | 99.7% (648 of 650), 99.1% without exclusions | `make coverage` |
 | proofs of trackers and table at eight entries | every proof passes | 19 of 19 tasks pass (k-induction), 213 s with eight jobs | `make formal` |
@@ -206,27 +207,25 @@ through scripted device links, so that it can send messages that no state expect
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
-| worst slack, register to register, written netlist before buffering, slow corner | met at 333 MHz (3.0 ns) | -36.6 ps, 10 failing endpoints (missed, see the known issues) | `make synth` |
-| worst slack, register to register, synthesis estimate after repair | met at 333 MHz (3.0 ns) | +11.1 ps | `make synth` |
-| worst slack, input to register, written netlist and estimate | met at 333 MHz | +216.9 ps and +185.9 ps | `make synth` |
-| area, cells, registers | none given | 411,484 um2, 711,915 cells, 155,666 registers | `make synth` |
+| worst slack, register to register, written netlist before buffering, slow corner | met at 333 MHz (3.0 ns) | +9.9 ps, no failing endpoint | `make synth` |
+| worst slack, register to register, synthesis estimate after repair | met at 333 MHz (3.0 ns) | +21.0 ps | `make synth` |
+| worst slack, input to register, written netlist and estimate | met at 333 MHz | +371.3 ps and +199.9 ps | `make synth` |
+| area, cells, registers | none given | 411,886 um2, 711,398 cells, 155,850 registers | `make synth` |
 | macros | none given | 1,108 of 128x64 and 16 of 64x64 | `make synth` |
-| layout at `Sets=16`, setup slack after extraction, WC and BC | no negative slack at 333 MHz | +388.9 ps (WC), +1123.3 ps (BC), no failing endpoint | `make pnr PNR_STAGE=finish` |
-| layout at `Sets=16`, hold slack after extraction, WC and BC | no negative slack | +34.8 ps (WC), +5.4 ps (BC), no failing endpoint | `make pnr PNR_STAGE=finish` |
-| layout at `Sets=16`, routing | every net routed, no router DRC violation | 0 unrouted nets, 0 violations, GDS written (global route overflow of 159 tracks, cleared by detailed route) | `make pnr PNR_STAGE=finish` |
-| layout at `Sets=16`, size | none given | 715,232 cells without fill and tap cells, 148 macros placed, die 591.7 x 591.7 um at 35% utilization | `make pnr PNR_STAGE=finish` |
-| layout netlist against the RTL | equivalent | equivalent, 715,232 cells, 21,737 compare points, the 148 macros compared at their pins, 1,453 s | `make equivalence NETLIST=build/pnr/flow/results/asap7/chc_dcc_16/base/6_final.v` |
+| layout at `Sets=16`, setup slack after extraction, WC and BC | no negative slack at 333 MHz | +434.5 ps (WC), +1190.5 ps (BC), no failing endpoint | `make pnr PNR_STAGE=finish` |
+| layout at `Sets=16`, hold slack after extraction, WC and BC | no negative slack | +24.7 ps (WC), +4.8 ps (BC), no failing endpoint | `make pnr PNR_STAGE=finish` |
+| layout at `Sets=16`, routing | every net routed, no router DRC violation | 0 unrouted nets, 0 violations, GDS written (global route overflow of 229 tracks, cleared by detailed route) | `make pnr PNR_STAGE=finish` |
+| layout at `Sets=16`, size | none given | 709,781 cells without fill and tap cells, 148 macros placed, die 592.0 x 592.0 um at 35% utilization | `make pnr PNR_STAGE=finish` |
+| layout netlist against the RTL | equivalent | equivalent, 709,781 cells, 21,737 compare points, the 148 macros compared at their pins, 930 s | `make equivalence NETLIST=build/pnr/flow/results/asap7/chc_dcc_16/base/6_final.v` |
 | synthesized `Sets=16` netlist against the RTL, unit by unit | equivalent | 11 of 11 checks equivalent (seven units, the four banks each checked, and the top) | `make equivalence` |
-| synthesized `Sets=16` netlist in four-state simulation from X | one top-level test passes, every control output known after reset | `hot_set` (12,870 cycles) and `reset_one_instance` (6,781 cycles) pass on seed 1, and all 20 control outputs of each instance are known in every cycle from the first edge in reset | `make gls` |
+| synthesized `Sets=16` netlist in four-state simulation from X | one top-level test passes, every control output known after reset | `hot_set` (12,701 cycles) and `reset_one_instance` (6,217 cycles) pass on seed 1, and all 20 control outputs of each instance are known in every cycle from the first edge in reset | `make gls` |
 
-The full-size synthesis and gate-level figures above are those of the present RTL and
-constraints. The layout and layout equivalence figures were measured with the present constraints
-on the first form of the read park, before the park took turns with the replay queue and moved a
-head that cannot leave to the tail. Those two changes touch only the S0 pick and the park of each
-bank, and a layout of the present RTL was started but stopped unfinished in this session, to leave
-memory to the regression. The unit-by-unit
-equivalence of the synthesized netlist was measured before the home snoop tag widened from 8 to 9
-bits and before the read park, and was not run again.
+The synthesis, layout, layout equivalence and gate-level figures above are those of the present
+RTL and constraints. The synthesis at `Sets=16` that feeds the layout keeps +8.1 ps by the
+estimate and -49.1 ps in its written netlist before repair, on a path of the tag bypass into
+`s2_lookup_q`, which the layout's repair closes. The unit-by-unit equivalence of the synthesized
+netlist was measured before the home snoop tag widened from 8 to 9 bits and before the read park,
+and was not run again.
 
 Home agent:
 
@@ -240,12 +239,11 @@ Home agent:
 | back-invalidations and chained waiters in the slice's own hot-set runs | one per 500 cycles | 2,046 to 2,121 back-invalidations and 3,611 to 3,871 chained waiters in about 20,350 cycles (seeds 1 to 4) | `make test`, runs `slice.hot_set.*` |
 | mutants of the home's table | every row killed, at most two waived | before the answer lanes: 27 killed, H03 waived, H18 and H23 survived. Since then H18 is waived as equivalent, H23 is killed by `home.host_read_fairness.1` in a hand-mutated copy, and the rows of the slice moved with the rebuilt slice; the link and host port shares are not yet in CI | `python3 mutants/run.py --table mutants/home_table.tsv --units slice,link,host,region,regs`, the script behind `make mutants` |
 
-The synthesis tool spends spare time on area, so the written netlist's slack moves with equivalent
-RTL and constraints (-46.3 to +126.3 ps seen before, -36.6 ps now, and +2.9 ps for the first form
-of the read park). The ports are timed against a
-virtual clock with the latency of the clock tree, as `syn/chc_dcc.sdc` explains, and every input is
-driven by BUFx2 and every output loaded with 4 fF at both corners. The layout run above took 33
-minutes of flow steps on eight cores shared with other work, with a peak of 9.6 GB.
+The synthesis tool spends spare time on area, so the written netlist's slack before repair moves
+by tens of picoseconds with small changes of the RTL. The ports are timed against a virtual clock
+with the latency of the clock tree, as `syn/chc_dcc.sdc` explains, and every input is driven by
+BUFx2 and every output loaded with 4 fF at both corners. The layout run above took 32
+minutes on eight cores shared with other work, with a peak of 9.4 GB.
 
 `make model` checks the protocol model (two instances and either the behavioral home with its
 caching host agent or the filter home with back-invalidation and the host port) in 1,850,204
@@ -310,11 +308,6 @@ first.
   its device's link falls. The top-level device resets reach that case by chance (seed 2 of
   `home.reset_device.2`).
 
-- The device's layout and its equivalence with the RTL were measured on the first form of the
-  read park, not on the present RTL, whose S0 pick and park changed after them. The layout of the
-  present RTL was stopped unfinished in this session. Its synthesis at `Sets=16` kept +111.3 ps by
-  the estimate and -209.2 ps in the written netlist before repair, on a path of the tag bypass
-  into `s2_lookup_q`.
 - Write beats of one bank that wait for a tracker or a table entry are held in that bank, four in
   the replay queue and seven more in the bank's and the port's write queues. The next write beat
   of that bank then holds the W channel, so writes of the other banks wait too, while reads go on.
@@ -325,22 +318,16 @@ first.
 - The pipeline model keeps one replay queue for reads and writes. The read park and the split of
   the bank input are not model-checked.
 - The device's own synthesis check reads only its macro counts, not its slack.
-- The full-size written netlist of `make synth` misses 333 MHz before repair by 36.6 ps at 10
-  endpoints, while the estimate after repair keeps +11.1 ps. The worst paths run from `s2_q` of a
-  bank into the read park's sleep flags and tracker-wait count (the S2 rejection that pushes a
-  read and the rotation of the park head both hang on it), and from the replay queue's valid flags
-  through the S0 pick into the pseudo-LRU read, which the turns of the park and the replay queue
-  lengthened. The first form of the park, without the turns and the rotation, kept +2.9 ps. Neither
-  path has been shortened yet, for example by pushing a rejected read a cycle after S2.
 - The pins of the 128x64 register file route clean only at some horizontal offsets from the track
   grid. `syn/pnr/macro_snap.tcl` moves those macros onto offsets found by routing one macro alone,
   and the offsets must be measured again after a change of router or tracks.
 - The ports are timed against one latency of the virtual clock (600 ps, the tree at WC) at both
   corners. Input hold at BC is therefore checked about 260 ps optimistically and rests on the
-  100 ps input minimum. The 600 ps and 340 ps tree figures come from an earlier routed layout and
-  were not measured again on the present one, whose tree changed with the read park and the port
-  loads.
-- The hold margin at BC after extraction is 5.4 ps. The repair keeps 10 ps after global route, and
+  100 ps input minimum. The 600 ps and 340 ps tree figures come from an earlier routed layout.
+  On the present one the flow's skew report gives 658 ps and 577 ps at WC for its worst pair of
+  registers, so the WC tree is no longer 600 ps everywhere, and the spread of the tree at either
+  corner and its BC latency were not read off.
+- The hold margin at BC after extraction is 4.8 ps. The repair keeps 10 ps after global route, and
   the flow repairs nothing after detailed route.
 - No DRC or LVS deck beyond the router's own check has been run on the GDS, because the platform
   has none.
