@@ -231,8 +231,8 @@ Home agent:
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
-| four instances streaming reads at once through `chc_home`, every victim dirty, 120-cycle unloaded round trip | 0.45 lines per cycle per instance | 0.441 (device 0; the others 0.466 to 0.467), missed on the second attempt; 0.463 on every device with the answer lanes before the intake's read precedence was added. REQ to GO 125.3 cycles loaded against 120.0 unloaded, memory read data to GO 4.2 against 3.0 | `make test`, run `home.stream_read.1` |
-| the same with write misses | 0.45 lines per cycle per instance | 0.441 (device 0), missed on the second attempt; 0.463 before the intake's read precedence | `make test`, run `home.stream_write.1` |
+| four instances streaming reads at once through `chc_home`, every victim dirty, 120-cycle unloaded round trip | 0.45 lines per cycle per instance | 0.459 (device 0; the others 0.461 to 0.464). REQ to GO 125.6 cycles loaded against 120.0 unloaded, memory read data to GO 4.1 against 3.0 | `make test`, run `home.stream_read.1` |
+| the same with write misses | 0.45 lines per cycle per instance | 0.441 (device 0; the others 0.466 to 0.467), missed on the second attempt; 0.463 before the intake's read precedence. REQ to GO 125.3 cycles loaded against 120.0 unloaded | `make test`, run `home.stream_write.1` |
 | full-size `chc_home` (2,048 filter sets), worst slack at the slow corner, every input driven by BUFx2 and every output loaded with 4 fF | met at 333 MHz (3.0 ns) | +29.1 ps register to register by the estimate after repair, +247.9 ps in the written netlist before repair, input to register +687.8 and +818.4 ps, register to output +1146.4 and +1576.8 ps, no failing endpoint; 1,066,313 cells, 169,504 registers, 576 macros of 128x64, 72 of 64x64 and 25 of 32x46 | `make synth` (its `chc_home` half, `make synth-home`) |
 | back-invalidations in hot-set runs at 16 filter sets | one per 500 cycles per slice | one per 36.3 to 263.7 cycles per slice | `make test`, runs `home.hot_set.*` |
 | chained waiters in the same runs | one per 500 cycles per slice | one per 41.7 to 239.9 cycles per slice | `make test`, runs `home.hot_set.*` |
@@ -265,10 +265,11 @@ first.
   passed once in this session (100,210 cycles, 6,026 s on the loaded machine), on a tree taken
   while the answer lanes were being built, not on the final RTL. The same test at 16 filter sets
   (`home.reset_device.2`) runs in CI.
-- `home.stream_read.1` and `home.stream_write.1` miss the home's streaming target on the second
-  attempt: device 0 reaches 0.441 lines per cycle against 0.45, the others 0.466 to 0.467. With
-  the answer lanes alone every device reached 0.463. The loss came with the intake's precedence
-  of reads over evictions: device 0's REQ waits 8.3 cycles to reach the head of its link list
+- `home.stream_write.1` misses the home's streaming target on the second attempt: device 0
+  reaches 0.441 lines per cycle against 0.45, the others 0.466 to 0.467. With the answer lanes
+  alone every device reached 0.463, and the read stream (`home.stream_read.1`) reaches 0.459 on
+  device 0 with the present banks. The loss came with the intake's precedence of reads over
+  evictions: device 0's REQ waits 8.3 cycles to reach the head of its link list
   against 5.0 to 5.5 for the others, because a device's messages to one slice leave its list in
   arrival order, so a read of another device that passes device 0's eviction also holds back the
   reads queued behind that eviction. Precedence over evictions of other devices only, or a
