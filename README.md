@@ -110,7 +110,8 @@ checking that the tools are installed.
 
 The last complete run of `.ci/run` on the CI machine, with the read park and before its push was
 registered, took 84 minutes (5,035 s), against an aim of half an hour. The machine's load is not
-known here.
+known here. A run on a clean clone of the present RTL and tests, on an eight-core machine with one
+other simulation beside it, passed in 75 minutes (4,527 s).
 The test step starts the runs that took longest in an earlier run first, from
 `dv/run_times.txt`, which `dv/run_tests.py` writes into the build folder as `times.txt` after
 each list run. The tools behind each
@@ -200,8 +201,8 @@ through scripted device links, so that it can send messages that no state expect
 | race rate in hot-set runs, misses and snoops meeting a pending writeback | one per 500 cycles per instance | one per 48.6 to 94.4 cycles | `make test`, runs `top.hot_set.*` and `top16.hot_set.*` |
 | read hits of all four banks while misses of bank 0 fill the table and WbAck is withheld | hits go on (test bound 64 cycles from the AR) | 12 of 12 within 30 cycles, with read misses and with write misses waiting | `make test`, runs `top.table_full_hits.1` and `top.table_full_write_hits.1`, and their `top16` twins |
 | read hits of all four banks while misses of every bank fill the table (at least four waiting per bank) and WbAck is withheld | hits go on (test bound 64 cycles from the AR) | 4 of 4 within 20 cycles | `make test`, run `top.table_full_spread_hits.1` and its `top16` twin |
-| line coverage of `rtl/`, four exclusions | 90% | 100.0% (1,919 of 1,919), 99.5% without exclusions | `make coverage` |
-| branch coverage of `rtl/`, four exclusions | 90% | 99.7% (648 of 650), 99.1% without exclusions | `make coverage` |
+| line coverage of `rtl/`, four exclusions | 90% | 100.0% (1,999 of 1,999), 99.6% without exclusions | `make coverage` |
+| branch coverage of `rtl/`, four exclusions | 90% | 99.7% (682 of 684), 99.1% without exclusions | `make coverage` |
 | proofs of trackers and table at eight entries | every proof passes | 19 of 19 tasks pass (k-induction), 213 s with eight jobs | `make formal` |
 | mutants | every row killed, at most two waived | 29 killed, 1 waived (M22) | `make mutants` |
 
