@@ -90,7 +90,7 @@ module chc_bank
   // S0
   logic snp_req;
   logic fill_req;
-  logic replay_req;
+  logic wpark_req;
   logic park_req;
   logic flush_req;
   logic rd_new_req;
@@ -98,7 +98,7 @@ module chc_bank
   logic new_req;
   logic pick_snp;
   logic pick_fill;
-  logic pick_replay;
+  logic pick_wpark;
   logic pick_park;
   logic pick_flush;
   logic pick_init;
@@ -111,14 +111,17 @@ module chc_bank
   logic prefer_write_q;
   logic prefer_new_q;
   logic prefer_park_q;
+  logic prefer_write_new_q;
   logic park_go;
+  logic wpark_go;
+  logic wpark_yield;
+  logic wpark_keep;
   logic park_yield;
   logic new_can;
   op_ctl_t s0_op;
   logic hold;
   logic advance;
   logic rsp_room;
-  logic replay_room;
 
   // stages
   set_t s0_set;
@@ -133,13 +136,12 @@ module chc_bank
   op_ctl_t s1_q;
   data_t s1_data_q;
   strb_t s1_strb_q;
-  data_t s1_data;
-  strb_t s1_strb;
   lookup_t s1_lookup;
   op_ctl_t s2_q;
   lookup_t s2_lookup_q;
   data_t s2_data_q;
   strb_t s2_strb_q;
+  park_count_t s2_ahead_q;
   decision_t decision;
   late_t s3_q;
   data_t s3_data_q;
@@ -149,19 +151,25 @@ module chc_bank
   // verilator lint_on UNUSEDSIGNAL
   data_t s4_data_q;
 
-  // replay queue
-  logic replay_head_valid;
-  replay_slot_t replay_head_slot;
-  cl_ctl_t replay_head_op;
-  data_t replay_data;
-  strb_t replay_strb;
-  logic [1:0] replay_probe_hit;
-  logic [ReplayCountWidth-1:0] replay_count;
-  logic [ReplayCountWidth-1:0] replay_claim;
-  cl_ctl_t replay_alloc_op;
-  logic replay_alloc;
-  logic replay_rearm;
-  logic replay_retire;
+  // write park
+  logic wpark_head_valid;
+  logic wpark_head_ready;
+  logic wpark_head_spare;
+  park_write_t wpark_head_op;
+  park_count_t wpark_probe_count;
+  logic wpark_push;
+  logic wpark_push_q;
+  park_write_t wpark_push_op_q;
+  park_count_t wpark_push_ahead_q;
+  logic wpark_leave;
+  logic wpark_leave_q;
+  park_line_t wpark_leave_line_q;
+  park_count_t wpark_count;
+  park_count_t wpark_trk_count;
+  park_count_t wpark_claim;
+  logic wpark_room;
+  logic wpark_trk_full;
+  logic s2_cluster;
   logic s2_write_queued;
   logic s2_has_line;
 
@@ -174,11 +182,16 @@ module chc_bank
   logic park_push_q;
   cl_read_t park_push_op_q;
   park_wait_t park_wait_q;
-  logic [ParkCountWidth-1:0] park_count;
-  logic [ParkCountWidth-1:0] park_trk_count;
+  park_count_t park_count;
+  park_count_t park_trk_count;
+  // verilator lint_off UNUSEDSIGNAL
+  // the read park keeps no line order
+  park_count_t park_probe_count;
+  // verilator lint_on UNUSEDSIGNAL
   logic park_trk_full;
   logic park_wake_q;
   logic park_deep;
+  logic wpark_deep;
   logic s2_read_done;
 
   // S4 data
@@ -209,7 +222,7 @@ module chc_bank
 
   assign init_done_o   = init_done_q;
   assign op_rd_ready_o = init_done_q && !rd_in_full && !park_trk_full;
-  assign op_wr_ready_o = init_done_q && !wr_in_full;
+  assign op_wr_ready_o = init_done_q && !wr_in_full && !wpark_trk_full;
 
   // input queues
   assign rd_in_push_op = '{line: op_i.line, local_line: op_i.local_line, idx: op_i.idx};
@@ -255,56 +268,60 @@ module chc_bank
   assign hold = s1_valid_q && s2_valid_q && (s1_set == s2_set);
   assign advance = !hold;
 
-  // only writes are rejected into the replay queue
+  // a parked write gives up its place when it leaves, so every write in S1, S2 and the push
+  // register may need one again
   always_comb begin
-    replay_claim = replay_count + ReplayCountWidth'(1'b1);
-    if (s1_valid_q && (s1_q.kind == OpCluster) && s1_q.write && !s1_q.replay) begin
-      replay_claim = replay_claim + ReplayCountWidth'(1'b1);
+    wpark_claim = wpark_count + ParkCountWidth'(wpark_push_q) + ParkCountWidth'(1'b1);
+    if (s1_valid_q && (s1_q.kind == OpCluster) && s1_q.write) begin
+      wpark_claim = wpark_claim + ParkCountWidth'(1'b1);
     end
-    if (s2_valid_q && (s2_q.kind == OpCluster) && s2_q.write && !s2_q.replay) begin
-      replay_claim = replay_claim + ReplayCountWidth'(1'b1);
+    if (s2_valid_q && (s2_q.kind == OpCluster) && s2_q.write) begin
+      wpark_claim = wpark_claim + ParkCountWidth'(1'b1);
     end
   end
 
-  assign replay_room = replay_claim <= ReplayCountWidth'(ReplayDepth);
+  assign wpark_room = wpark_claim <= ParkCountWidth'(ParkDepth);
 
   // a fill must never be held in S1, since its fill buffer read is timed from the take
   assign snp_req = init_done_q && snp_i.valid;
   assign fill_req = init_done_q && fill_i.valid && rsp_room &&
       !(s1_valid_q && (s1_set == fill_set));
-  assign replay_req = replay_head_valid && rsp_room;
+  assign wpark_req = wpark_head_ready && rsp_room;
   assign park_req = park_head_ready && rsp_room;
   assign flush_req = init_done_q && flush_i.valid;
 
-  // a write waits for replay room and behind a queued write of its line, a read for neither
+  // a new write needs room in the write park, a new read nothing more
   assign rd_new_req = init_done_q && rd_in_valid && rsp_room;
-  assign wr_new_req = init_done_q && wr_in_valid && rsp_room && replay_room && !replay_probe_hit[0];
+  assign wr_new_req = init_done_q && wr_in_valid && rsp_room && wpark_room;
   assign new_req = rd_new_req || wr_new_req;
 
   assign pick_snp = snp_req && !(fill_req && prefer_fill_q);
   assign pick_fill = fill_req && !pick_snp;
 
-  // the replay queue and the park take turns while both can go, so that a stream of write
-  // misses in the replay queue does not take every tracker spare from the parked reads
-  assign pick_replay = replay_req && !snp_req && !fill_req && !(park_req && prefer_park_q);
-
-  // a park head that a change of the tags woke alternates with new operations, so parked reads
-  // that all wake at once do not shut out hits. a head that leaves on its spare goes first, which
-  // keeps the spares in arrival order. the replay head's pick does not look at new_can, which
-  // keeps the write queue's probe of the replay queue off it
+  // a park head that a change of the tags woke alternates with new operations, so parked
+  // operations that all wake at once do not shut out hits. a head that leaves on its spare goes
+  // first, which keeps the spares in arrival order. the write park yields on its turn flag
+  // alone, even with no new operation waiting, so that its pick does not look at new_can; the
+  // flag drops in the next cycle then
   assign new_can = new_req && !init_active_q && !flush_req;
+  assign wpark_yield = prefer_write_new_q && !wpark_head_spare;
+  assign wpark_go = wpark_req && !wpark_yield;
   assign park_yield = prefer_new_q && !park_head_spare;
-  assign park_go = park_req && (replay_req || !(new_can && park_yield));
-  assign pick_park = park_go && !snp_req && !fill_req && !pick_replay;
-  assign pick_init = init_active_q && !snp_req && !fill_req && !replay_req && !park_req;
-  assign pick_flush = flush_req && !init_active_q && !snp_req && !fill_req && !replay_req &&
+  assign park_go = park_req && (wpark_go || !(new_can && park_yield));
+
+  // the two parks take turns while both can go, so that a stream of parked write misses does
+  // not take every tracker spare from the parked reads
+  assign pick_wpark = wpark_go && !snp_req && !fill_req && !(park_req && prefer_park_q);
+  assign pick_park = park_go && !snp_req && !fill_req && !pick_wpark;
+  assign pick_init = init_active_q && !snp_req && !fill_req && !wpark_go && !park_req;
+  assign pick_flush = flush_req && !init_active_q && !snp_req && !fill_req && !wpark_go &&
       !park_req;
-  assign pick_new = new_can && !snp_req && !fill_req && !replay_req && (!park_req || park_yield);
+  assign pick_new = new_can && !snp_req && !fill_req && !wpark_go && (!park_req || park_yield);
   assign pick_write = pick_new && wr_new_req && (!rd_new_req || prefer_write_q);
   assign pick_read = pick_new && !pick_write;
 
   assign picks = {
-    pick_snp, pick_fill, pick_replay, pick_park, pick_init, pick_flush, pick_read, pick_write
+    pick_snp, pick_fill, pick_wpark, pick_park, pick_init, pick_flush, pick_read, pick_write
   };
   assign s0_fire = advance && (picks != '0);
   assign snp_take_o = pick_snp && advance;
@@ -327,9 +344,16 @@ module chc_bank
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prefer_write_q <= 1'b0;
-      prefer_new_q   <= 1'b0;
-      prefer_park_q  <= 1'b0;
+      prefer_new_q <= 1'b0;
+      prefer_park_q <= 1'b0;
+      prefer_write_new_q <= 1'b0;
     end else begin
+      if (pick_wpark && advance) begin
+        prefer_write_new_q <= 1'b1;
+      end else if ((advance && (pick_new || pick_flush || pick_init)) ||
+                   (!new_can && !flush_req && !init_active_q)) begin
+        prefer_write_new_q <= 1'b0;
+      end
       if (pick_new && advance) begin
         prefer_write_q <= pick_read;
         prefer_new_q   <= 1'b0;
@@ -338,7 +362,7 @@ module chc_bank
         prefer_new_q  <= 1'b1;
         prefer_park_q <= 1'b0;
       end
-      if (pick_replay && advance) begin
+      if (pick_wpark && advance) begin
         prefer_park_q <= 1'b1;
       end
     end
@@ -356,14 +380,13 @@ module chc_bank
       s0_op.line = fill_i.line;
       s0_op.fill_idx = fill_i.idx;
       s0_op.fill_way = fill_i.way;
-    end else if (pick_replay) begin
+    end else if (pick_wpark) begin
       s0_op.kind = OpCluster;
-      s0_op.replay = 1'b1;
-      s0_op.replay_slot = replay_head_slot;
-      s0_op.write = replay_head_op.write;
-      s0_op.line = replay_head_op.line;
-      s0_op.local_line = replay_head_op.local_line;
-      s0_op.idx = replay_head_op.idx;
+      s0_op.from_write_park = 1'b1;
+      s0_op.write = 1'b1;
+      s0_op.line = wpark_head_op.line;
+      s0_op.local_line = wpark_head_op.local_line;
+      s0_op.idx = wpark_head_op.idx;
     end else if (pick_park) begin
       s0_op.kind = OpCluster;
       s0_op.line = park_head_op.line;
@@ -406,18 +429,15 @@ module chc_bank
   always_ff @(posedge clk_i) begin
     if (advance) begin
       s1_q <= s0_op;
-      s1_data_q <= wr_in_op.data;
-      s1_strb_q <= wr_in_op.strb;
+      s1_data_q <= pick_wpark ? wpark_head_op.data : wr_in_op.data;
+      s1_strb_q <= pick_wpark ? wpark_head_op.strb : wr_in_op.strb;
       s2_q <= s1_q;
       s2_lookup_q <= s1_lookup;
-      s2_data_q <= s1_data;
-      s2_strb_q <= s1_strb;
+      s2_data_q <= s1_data_q;
+      s2_strb_q <= s1_strb_q;
+      s2_ahead_q <= wpark_probe_count;
     end
   end
-
-  // a replayed operation's payload arrives from the replay queue in S1
-  assign s1_data = s1_q.replay ? replay_data : s1_data_q;
-  assign s1_strb = s1_q.replay ? replay_strb : s1_strb_q;
 
   chc_bank_tags #(
       .Sets     (Sets),
@@ -465,62 +485,45 @@ module chc_bank
 
   assign s2_has_line = s2_q.kind inside {OpCluster, OpFill, OpSnoop};
 
-  // same-line order binds writes only, so a read passes the queued writes of its line
-  assign s2_write_queued = replay_probe_hit[1] && s2_q.write;
+  // same-line order binds writes only, so a read passes the parked writes of its line. the
+  // probe in S1 counts the parked writes of the line and the one being pushed. an operation of
+  // the line in S2 holds S1 by the same-set rule, so S1 probes again once that one is parked
+  // or done, and the count stays exact until S2
+  assign s2_cluster = s2_valid_q && (s2_q.kind == OpCluster);
+  assign s2_write_queued = s2_q.write && (s2_ahead_q != '0);
 
-  assign replay_alloc = decision.reject && s2_q.write && !s2_q.replay;
-  assign replay_rearm = decision.reject && s2_q.replay;
-  assign replay_retire = s2_valid_q && (s2_q.kind == OpCluster) && s2_q.replay && !decision.reject;
-
-  assign replay_alloc_op = '{
-          write: s2_q.write,
-          line: s2_q.line,
-          local_line: s2_q.local_line,
-          idx: s2_q.idx
-      };
-
-  chc_bank_replay u_replay (
-      .clk_i,
-      .rst_ni,
-      .alloc_i          (replay_alloc),
-      .alloc_op_i       (replay_alloc_op),
-      .alloc_data_i     (s2_data_q),
-      .alloc_strb_i     (s2_strb_q),
-      .wait_tracker_i   (decision.wait_tracker),
-      .wait_table_i     (decision.wait_table),
-      .wait_fill_i      (decision.wait_fill),
-      .rearm_i          (replay_rearm),
-      .retire_i         (replay_retire),
-      .outcome_slot_i   (s2_q.replay_slot),
-      .head_valid_o     (replay_head_valid),
-      .head_slot_o      (replay_head_slot),
-      .head_op_o        (replay_head_op),
-      .pop_i            (pick_replay && advance),
-      .pop_data_o       (replay_data),
-      .pop_strb_o       (replay_strb),
-      .trk_spare_valid_i(trk_spare_i.valid),
-      .wbt_spare_valid_i(wbt_spare_i.valid),
-      .fill_done_i      (s2_valid_q && (s2_q.kind == OpFill)),
-      .probe_line_i     ({s2_q.line, wr_in_op.line}),
-      .probe_hit_o      (replay_probe_hit),
-      .count_o          (replay_count)
-  );
-
-  // a read rejected in S2 reaches the park's tail a cycle later, which keeps the decision off
-  // the park's flags. the wake is registered as well, so a change of the tags in S2 behind the
-  // read still wakes it. the payload loads every cycle to keep the reject off its enables
+  // an operation rejected in S2 reaches its park's tail a cycle later, which keeps the decision
+  // off the park's flags. the wake is registered as well, so a change of the tags in S2 behind
+  // the operation still wakes it. the payloads load every cycle to keep the reject off their
+  // enables
   assign park_push = decision.reject && !s2_q.write;
+  assign wpark_push = decision.reject && s2_q.write;
+  assign wpark_leave = s2_cluster && s2_q.from_write_park && !decision.reject;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      park_push_q <= 1'b0;
+      park_push_q   <= 1'b0;
+      wpark_push_q  <= 1'b0;
+      wpark_leave_q <= 1'b0;
     end else begin
-      park_push_q <= park_push;
+      park_push_q   <= park_push;
+      wpark_push_q  <= wpark_push;
+      wpark_leave_q <= wpark_leave;
     end
   end
 
+  // a write rejected again after leaving the park has no older write of its line left
   always_ff @(posedge clk_i) begin
     park_push_op_q <= '{line: s2_q.line, local_line: s2_q.local_line, idx: s2_q.idx};
+    wpark_push_op_q <= '{
+        line: s2_q.line,
+        local_line: s2_q.local_line,
+        idx: s2_q.idx,
+        strb: s2_strb_q,
+        data: s2_data_q
+    };
+    wpark_push_ahead_q <= s2_q.from_write_park ? '0 : s2_ahead_q;
+    wpark_leave_line_q <= park_line_t'(s2_q.line >> BankWidth);
     park_wait_q <= '{
         tracker: decision.wait_tracker,
         table_entry: decision.wait_table,
@@ -532,20 +535,64 @@ module chc_bank
       .clk_i,
       .rst_ni,
       .push_i           (park_push_q),
-      .push_op_i        (park_push_op_q),
+      .push_data_i      (park_push_op_q),
       .wait_tracker_i   (park_wait_q.tracker),
       .wait_table_i     (park_wait_q.table_entry),
       .wait_fill_i      (park_wait_q.fill),
       .head_valid_o     (park_head_valid),
       .head_ready_o     (park_head_ready),
       .head_spare_o     (park_head_spare),
-      .head_op_o        (park_head_op),
+      .head_data_o      (park_head_op),
       .pop_i            (pick_park && advance),
       .trk_spare_valid_i(trk_spare_i.valid),
       .wbt_spare_valid_i(wbt_spare_i.valid),
       .wake_i           (park_wake_q),
+      .push_line_i      ('0),
+      .push_ahead_i     ('0),
+      .probe_line_i     ('0),
+      .probe_count_o    (park_probe_count),
+      .leave_i          (1'b0),
+      .leave_line_i     ('0),
+      .keep_head_i      (1'b0),
       .count_o          (park_count),
       .trk_count_o      (park_trk_count)
+  );
+
+  // a write park head behind an older write of its line stays at the head while that write is
+  // in S1, S2 or the leave register, because it can leave once the count drops, and a rotation
+  // would send it round the whole park
+  assign wpark_keep = (s1_valid_q && s1_q.from_write_park && (s1_q.line == wpark_head_op.line)) ||
+      (s2_valid_q && s2_q.from_write_park && (s2_q.line == wpark_head_op.line)) ||
+      (wpark_leave_q && (wpark_leave_line_q == park_line_t'(wpark_head_op.line >> BankWidth)));
+
+  chc_bank_park #(
+      .Width  ($bits(park_write_t)),
+      .Ordered(1'b1)
+  ) u_wpark (
+      .clk_i,
+      .rst_ni,
+      .push_i           (wpark_push_q),
+      .push_data_i      (wpark_push_op_q),
+      .wait_tracker_i   (park_wait_q.tracker),
+      .wait_table_i     (park_wait_q.table_entry),
+      .wait_fill_i      (park_wait_q.fill),
+      .head_valid_o     (wpark_head_valid),
+      .head_ready_o     (wpark_head_ready),
+      .head_spare_o     (wpark_head_spare),
+      .head_data_o      (wpark_head_op),
+      .pop_i            (pick_wpark && advance),
+      .trk_spare_valid_i(trk_spare_i.valid),
+      .wbt_spare_valid_i(wbt_spare_i.valid),
+      .wake_i           (park_wake_q),
+      .push_line_i      (park_line_t'(wpark_push_op_q.line >> BankWidth)),
+      .push_ahead_i     (wpark_push_ahead_q),
+      .probe_line_i     (park_line_t'(s1_q.line >> BankWidth)),
+      .probe_count_o    (wpark_probe_count),
+      .leave_i          (wpark_leave_q),
+      .leave_line_i     (wpark_leave_line_q),
+      .keep_head_i      (wpark_keep),
+      .count_o          (wpark_count),
+      .trk_count_o      (wpark_trk_count)
   );
 
   // a fill or an invalidation in S2 can turn a parked read into a hit or free it a way. the
@@ -560,15 +607,19 @@ module chc_bank
     end
   end
 
-  // once four reads wait for trackers, new reads wait at the port, because more parked reads
-  // would hold read slots that a miss stream needs. every tracker is busy then, and the
-  // interface leaves free whether hits wait behind misses
+  // once four reads or four writes wait for trackers, new operations of that kind wait at the
+  // port, because more parked ones would hold the slots or burst entries that a miss stream
+  // needs. every tracker is busy then, and the interface leaves free whether hits wait behind
+  // misses
   assign park_trk_full = (park_trk_count + ParkCountWidth'(park_push_q && park_wait_q.tracker)) >=
-      ParkCountWidth'(ReplayDepth);
+      ParkCountWidth'(TrackerWaitLimit);
+  assign wpark_trk_full = (wpark_trk_count +
+                           ParkCountWidth'(wpark_push_q && park_wait_q.tracker)) >=
+      ParkCountWidth'(TrackerWaitLimit);
 
-  // more reads wait than the replay queue could have held
-  assign park_deep = park_count > ParkCountWidth'(ReplayDepth);
-  assign s2_read_done = s2_valid_q && (s2_q.kind == OpCluster) && !s2_q.write && !decision.reject;
+  assign park_deep = park_count > ParkCountWidth'(TrackerWaitLimit);
+  assign wpark_deep = wpark_count > ParkCountWidth'(TrackerWaitLimit);
+  assign s2_read_done = s2_cluster && !s2_q.write && !decision.reject;
 
   // S2 to S4
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -652,7 +703,7 @@ module chc_bank
   ) u_rspq (
       .clk_i,
       .rst_ni,
-      .reserve_i   (s0_fire && (pick_fill || pick_replay || pick_park || pick_new)),
+      .reserve_i   (s0_fire && (pick_fill || pick_wpark || pick_park || pick_new)),
       .release_i   (s2_valid_q && decision.release_rsp),
       .room_o      (rsp_room),
       .push_i      (s4_valid_q && s4_q.rsp),
@@ -684,8 +735,11 @@ module chc_bank
   // pipeline
   `CHC_ASSERT(HoldOneCycle, hold |=> !hold)
   `CHC_ASSERT(FillNeverHeld, hold |-> (s1_q.kind != OpFill))
-  `CHC_ASSERT(ReplayNeverOverflows, replay_claim <= ReplayCountWidth'(ReplayDepth + 1))
-  `CHC_ASSERT(ReadNeverReplayed, park_push |-> !s2_q.replay)
+  `CHC_ASSERT(WriteParkNeverOverflows, wpark_claim <= ParkCountWidth'(ParkDepth + 1))
+  `CHC_ASSERT(ParkedOpIsWrite, s2_valid_q && s2_q.from_write_park |-> s2_q.write)
+  `CHC_ASSERT(WriteBehindLineRejected,
+              s2_cluster && s2_write_queued && !s2_q.from_write_park |-> decision.reject)
+  `CHC_ASSERT(LeaveNotPushed, !(wpark_leave_q && wpark_push_q))
   `CHC_ASSERT(LineInBank, s2_valid_q && s2_has_line |-> (32'(line_bank(s2_q.line)) == BankIndex))
   `CHC_ASSERT_KNOWN(TakesKnown, {
                     snp_take_o, fill_take_o, flush_take_o, op_rd_ready_o, op_wr_ready_o})
@@ -695,7 +749,10 @@ module chc_bank
   `CHC_COVER(SameSetHold, hold)
   `CHC_COVER(SnoopAndFillMeet, snp_req && fill_req)
   `CHC_COVER(ReadWriteAlternate, rd_new_req && wr_new_req && pick_new)
-  `CHC_COVER(ReadPassesQueuedWrite, s2_read_done && replay_probe_hit[1])
+  `CHC_COVER(WriteParkHeadWaits, wpark_head_valid && !wpark_head_ready)
+  `CHC_COVER(WriteParkLeavesOnSpare, pick_wpark && advance && wpark_head_spare)
+  `CHC_COVER(ReadPassesParkedWrite, s2_read_done && (s2_ahead_q != '0))
+  `CHC_COVER(HitBesideDeepWritePark, s2_cluster && s2_q.write && decision.late.rsp && wpark_deep)
   `CHC_COVER(ReadPassesParkedRead, rd_in_pop && park_head_valid && !park_head_ready)
   `CHC_COVER(ReadPassesHeldWrite, rd_in_pop && wr_in_valid && !wr_new_req)
   `CHC_COVER(HitBesideDeepPark, s2_read_done && decision.late.rsp && park_deep)

@@ -109,8 +109,8 @@ module chc_bank_decide
     if (is_cluster) begin
       decision_o.release_rsp = 1'b1;
 
-      if (!op_i.replay && queued_line_i) begin
-        // an older operation to this line sits in the replay queue
+      if (!op_i.from_write_park && queued_line_i) begin
+        // an older write to this line waits in the write park
         decision_o.reject = 1'b1;
       end else if (trk_match_i.hit) begin
         if (trk_match_i.count == ListCountWidth'(ListDepth)) begin

@@ -3,20 +3,24 @@ package chc_bank_pkg;
   import chc_pkg::*;
 
   localparam int unsigned InputDepth = 4;
-  localparam int unsigned ReplayDepth = 4;
-  localparam int unsigned ReplaySlotWidth = 2;
-  localparam int unsigned ReplayCountWidth = 3;
   localparam int unsigned RspQueueDepth = 8;
   localparam int unsigned PlruWidth = Ways - 1;
 
-  // every read in a bank holds one of the port's read slots, so the park never overflows
+  // every read in a bank holds one of the port's read slots and every write one of its write
+  // burst entries, so neither park overflows
   localparam int unsigned ParkDepth = ReadSlots;
   localparam int unsigned ParkPlaceWidth = $clog2(ParkDepth);
   localparam int unsigned ParkCountWidth = $clog2(ParkDepth + 1);
+  localparam int unsigned ParkLineWidth = LineAddrWidth - BankWidth;
 
-  typedef logic [ReplaySlotWidth-1:0] replay_slot_t;
+  // parked operations of one kind that wait for trackers before new ones of that kind wait at
+  // the bank's input
+  localparam int unsigned TrackerWaitLimit = 4;
+
   typedef logic [PlruWidth-1:0] plru_t;
   typedef logic [ParkPlaceWidth-1:0] park_place_t;
+  typedef logic [ParkCountWidth-1:0] park_count_t;
+  typedef logic [ParkLineWidth-1:0] park_line_t;
 
   typedef enum logic [2:0] {
     OpCluster = 3'd0,
@@ -41,25 +45,27 @@ package chc_bank_pkg;
     slot_t idx;
   } cl_read_t;
 
-  // the reason a read rejected in S2 waits (a tracker, a table entry or a fill), one bit at most
+  // write operation with its payload
+  typedef struct packed {
+    line_t line;
+    logic  local_line;
+    slot_t idx;
+    strb_t strb;
+    data_t data;
+  } park_write_t;
+
+  // the reason an operation rejected in S2 waits (a tracker, a table entry or a fill), one bit
+  // at most
   typedef struct packed {
     logic tracker;
     logic table_entry;
     logic fill;
   } park_wait_t;
 
-  // the wait for a fill is kept per place in flops, outside the entry
-  typedef struct packed {
-    cl_read_t op;
-    logic wait_tracker;
-    logic wait_table;
-  } park_entry_t;
-
   // flush and init steps carry their set in the set bits of line
   typedef struct packed {
     op_kind_e kind;
-    logic replay;
-    replay_slot_t replay_slot;
+    logic from_write_park;
     logic write;
     line_t line;
     logic local_line;

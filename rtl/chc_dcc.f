@@ -8,7 +8,6 @@ chc_bank_pkg.sv
 chc_plru.sv
 chc_bank_tags.sv
 chc_bank_decide.sv
-chc_bank_replay.sv
 chc_bank_park.sv
 chc_bank_rspq.sv
 chc_bank.sv

@@ -42,7 +42,8 @@ module chc_fifo #(
   assign data_o = head0_q;
   assign count_o = count_q;
 
-  assign do_push = push_i && !full_o;
+  // a full fifo takes a push in the cycle of a pop
+  assign do_push = push_i && (!full_o || do_pop);
   assign do_pop = pop_i && valid_o;
 
   // head slots not yet claimed after this cycle's pop
@@ -131,7 +132,7 @@ module chc_fifo #(
       .wr_data_i(data_i)
   );
 
-  `CHC_ASSERT(NoPushWhenFull, push_i |-> !full_o)
+  `CHC_ASSERT(NoPushWhenFull, push_i |-> (!full_o || pop_i))
   `CHC_ASSERT(NoPopWhenEmpty, pop_i |-> valid_o)
   `CHC_ASSERT(CountInRange, count_q <= CountWidth'(Depth))
   `CHC_ASSERT(HeadInRange, head_count_q <= 2'd2)

@@ -20,7 +20,7 @@ module chc_event_monitor
     EvRejectListFull,
     EvRejectAllWaysPending,
     EvRejectVictimBusy,
-    EvRejectSameLineInReplay,
+    EvRejectSameLineParked,
     EvSnoopRetry,
     EvSecondaryMerged,
     EvWriteMergedIntoFill,
@@ -32,7 +32,7 @@ module chc_event_monitor
     EvReqCreditsZero,
     EvEdatCreditsZero,
     EvSrspCreditsZero,
-    EvReplayQueueFull,
+    EvWriteParkDeep,
     EvFlipStepInit,
     EvFlipStepDrain,
     EvFlipStepWalk,
@@ -66,7 +66,7 @@ module chc_event_monitor
       EvRejectListFull: return "reject_list_full";
       EvRejectAllWaysPending: return "reject_all_ways_pending";
       EvRejectVictimBusy: return "reject_victim_busy";
-      EvRejectSameLineInReplay: return "reject_same_line_in_replay";
+      EvRejectSameLineParked: return "reject_same_line_parked";
       EvSnoopRetry: return "snoop_retry";
       EvSecondaryMerged: return "secondary_merged";
       EvWriteMergedIntoFill: return "write_merged_into_fill";
@@ -78,7 +78,7 @@ module chc_event_monitor
       EvReqCreditsZero: return "req_credits_zero";
       EvEdatCreditsZero: return "edat_credits_zero";
       EvSrspCreditsZero: return "srsp_credits_zero";
-      EvReplayQueueFull: return "replay_queue_full";
+      EvWriteParkDeep: return "write_park_deep";
       EvFlipStepInit: return "flip_step_init";
       EvFlipStepDrain: return "flip_step_drain";
       EvFlipStepWalk: return "flip_step_walk";
@@ -106,10 +106,10 @@ module chc_event_monitor
   // generate block of the testbench that holds both. Events are sampled once per clock, and
   // the counts survive an instance reset so that a run reports every event it saw.
 
-  // decide stage and replay queue of each bank
+  // decide stage and write park of each bank
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     longint unsigned counts[Events];
-    logic replay_full_q = 1'b0;
+    logic write_park_deep_q = 1'b0;
 
     always @(posedge clk_i) begin
       logic snoop;
@@ -127,7 +127,7 @@ module chc_event_monitor
       logic no_tracker;
       logic no_table;
       logic flush_stall;
-      logic replay_full;
+      logic write_park_deep;
       trk_cmd_e command;
 
       snoop = u_dcc.g_bank[b].u_bank.u_decide.is_snoop;
@@ -145,7 +145,7 @@ module chc_event_monitor
 
       reject = u_dcc.g_bank[b].u_bank.u_decide.is_cluster &&
           u_dcc.g_bank[b].u_bank.u_decide.decision_o.reject;
-      same_line = !u_dcc.g_bank[b].u_bank.u_decide.op_i.replay &&
+      same_line = !u_dcc.g_bank[b].u_bank.u_decide.op_i.from_write_park &&
           u_dcc.g_bank[b].u_bank.u_decide.queued_line_i;
       list_full = !same_line && tracker_hit;
       no_tracker = u_dcc.g_bank[b].u_bank.u_decide.decision_o.wait_tracker;
@@ -156,13 +156,13 @@ module chc_event_monitor
           u_dcc.g_bank[b].u_bank.u_decide.lookup_i.victim_valid &&
           u_dcc.g_bank[b].u_bank.u_decide.victim_entry &&
           !u_dcc.g_bank[b].u_bank.u_decide.wbt_spare_i.valid;
-      replay_full = u_dcc.g_bank[b].u_bank.replay_count == ReplayCountWidth'(ReplayDepth);
+      write_park_deep = u_dcc.g_bank[b].u_bank.wpark_count > ParkCountWidth'(TrackerWaitLimit);
       command = u_dcc.g_bank[b].u_bank.u_decide.trk_update_o.cmd;
 
       if (rst_ni !== 1'b1) begin
-        replay_full_q <= 1'b0;
+        write_park_deep_q <= 1'b0;
       end else begin
-        replay_full_q <= replay_full;
+        write_park_deep_q <= write_park_deep;
 
         // snoop rule table, first matching row
         counts[EvSnoopRow1] += snoop && table_row1;
@@ -175,7 +175,7 @@ module chc_event_monitor
         counts[EvSnoopRow8] += snoop && !table_hit && !tracker_hit && !line_valid;
 
         // reject reasons, in the order in which the decide stage tests them
-        counts[EvRejectSameLineInReplay] += reject && same_line;
+        counts[EvRejectSameLineParked] += reject && same_line;
         counts[EvRejectListFull] += reject && list_full;
         counts[EvRejectNoTracker] += reject && no_tracker;
         counts[EvRejectAllWaysPending] += reject && all_pending;
@@ -191,7 +191,7 @@ module chc_event_monitor
         counts[EvSGrantReowned] += command == TrkFillReown;
         counts[EvEvictionStalledTableFull] += ((reject && no_table) || flush_stall) &&
             (u_dcc.u_wbt.free == '0);
-        counts[EvReplayQueueFull] += replay_full && !replay_full_q;
+        counts[EvWriteParkDeep] += write_park_deep && !write_park_deep_q;
       end
     end
   end

@@ -7,7 +7,6 @@
 ../../../rtl/chc_plru.sv
 ../../../rtl/chc_bank_tags.sv
 ../../../rtl/chc_bank_decide.sv
-../../../rtl/chc_bank_replay.sv
 ../../../rtl/chc_bank_park.sv
 ../../../rtl/chc_bank_rspq.sv
 ../../../rtl/chc_bank.sv

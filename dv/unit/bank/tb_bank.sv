@@ -38,21 +38,38 @@ module tb_bank;
       !u_dut.s2_q.write && (vif.trk_update.cmd == TrkAppend) && vif.fill_take &&
       (vif.fill.line == u_dut.s2_q.line);
   assign vif.rsp_reserved = 4'(u_dut.u_rspq.reserved_q);
-  assign vif.replay_count = 4'(u_dut.replay_count);
+  assign vif.wpark_count = 8'(u_dut.wpark_count);
   assign vif.park_count = 8'(u_dut.park_count);
 
   assign vif.snp_req = u_dut.snp_req;
   assign vif.fill_req = u_dut.fill_req;
-  assign vif.replay_req = u_dut.replay_req;
+  assign vif.wpark_req = u_dut.wpark_req;
   assign vif.park_req = u_dut.park_req;
   assign vif.park_head_spare = u_dut.park_head_spare;
   assign vif.prefer_park = u_dut.prefer_park_q;
   assign vif.prefer_new = u_dut.prefer_new_q;
   assign vif.new_can = u_dut.new_can;
-  assign vif.pick_replay = u_dut.pick_replay;
+  assign vif.pick_wpark = u_dut.pick_wpark;
   assign vif.pick_park = u_dut.pick_park;
   assign vif.pick_new = u_dut.pick_new;
   assign vif.advance = u_dut.advance;
+
+  // same-line order of the write park: a leave of a line in the cycle in which the head, a
+  // younger write of that line, is kept at the head or rotates to the tail, or in which S1
+  // probes that line again
+  assign vif.leave_meets_kept_head = u_dut.u_wpark.leave_i && !u_dut.u_wpark.push_i &&
+      u_dut.u_wpark.head_valid_o && u_dut.u_wpark.head_behind_q && u_dut.u_wpark.keep_head_i &&
+      u_dut.u_wpark.g_order.fifo_leave_hit;
+  assign vif.leave_meets_rotation = u_dut.u_wpark.leave_i && u_dut.u_wpark.rotate &&
+      u_dut.u_wpark.g_order.fifo_leave_hit;
+  assign vif.leave_meets_probe = u_dut.u_wpark.leave_i && u_dut.s1_valid_q &&
+      (u_dut.s1_q.kind == chc_bank_pkg::OpCluster) && u_dut.s1_q.write &&
+      (u_dut.u_wpark.leave_line_i == u_dut.u_wpark.probe_line_i);
+  assign vif.push_meets_probe = u_dut.u_wpark.push_i && u_dut.s1_valid_q &&
+      (u_dut.s1_q.kind == chc_bank_pkg::OpCluster) && u_dut.s1_q.write &&
+      (u_dut.u_wpark.push_line_i == u_dut.u_wpark.probe_line_i);
+  assign vif.write_behind = u_dut.s2_valid_q && (u_dut.s2_q.kind == chc_bank_pkg::OpCluster) &&
+      u_dut.s2_write_queued && !u_dut.s2_q.from_write_park;
 
   // a cluster operation that S2 does not reject, in the order in which it takes effect
   assign vif.s2_taken = u_dut.s2_valid_q && (u_dut.s2_q.kind == chc_bank_pkg::OpCluster) &&

@@ -42,7 +42,7 @@ interface tb_bank_if
   logic                fill_behind_s1;
   logic                join_at_fill;
   logic          [3:0] rsp_reserved;
-  logic          [3:0] replay_count;
+  logic          [7:0] wpark_count;
   logic          [7:0] park_count;
   logic                s2_taken;
   line_t               s2_line;
@@ -51,15 +51,22 @@ interface tb_bank_if
   // S0 requests, turns and picks
   logic                snp_req;
   logic                fill_req;
-  logic                replay_req;
+  logic                wpark_req;
   logic                park_req;
   logic                park_head_spare;
   logic                prefer_park;
   logic                prefer_new;
   logic                new_can;
-  logic                pick_replay;
+  logic                pick_wpark;
   logic                pick_park;
   logic                pick_new;
   logic                advance;
+
+  // same-line order of the write park
+  logic                leave_meets_rotation;
+  logic                leave_meets_kept_head;
+  logic                leave_meets_probe;
+  logic                push_meets_probe;
+  logic                write_behind;
 
 endinterface

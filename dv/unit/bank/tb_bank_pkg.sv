@@ -392,6 +392,12 @@ package tb_bank_pkg;
         end
         m = model(writes[rsp.idx].line);
         m.set_status(writes[rsp.idx].write_index, rsp.err ? WriteFailed : WriteOk);
+        if (timed_lines.exists(writes[rsp.idx].line)) begin
+          timed_done++;
+          if (cycle - writes[rsp.idx].taken_at > timed_worst) begin
+            timed_worst = cycle - writes[rsp.idx].taken_at;
+          end
+        end
         writes[rsp.idx].valid = 1'b0;
         writes_done++;
         m.fold();
@@ -1414,7 +1420,7 @@ package tb_bank_pkg;
     endfunction
 
     // Writes and reads wait for table entries that never free up, while WbAck is withheld.
-    // The writes fill the replay queue and the reads sit in the park. Read hits of the same
+    // The writes wait in the write park and the reads in the read park. Read hits of the same
     // bank must still be answered, each within HitWait cycles of its acceptance and all of
     // them within HitsWait cycles of being queued at the driver.
     task automatic test_park_hits();
@@ -1461,8 +1467,8 @@ package tb_bank_pkg;
       if (ops.size() != 0) begin
         fail($sformatf("%0d operations still wait at the bank's inputs", ops.size()));
       end
-      if (vif.replay_count != chc_bank_pkg::ReplayDepth) begin
-        fail($sformatf("replay queue holds %0d writes", vif.replay_count));
+      if (vif.wpark_count != Writes) begin
+        fail($sformatf("write park holds %0d writes, expected %0d", vif.wpark_count, Writes));
       end
       if (vif.park_count != Parked) begin
         fail($sformatf("park holds %0d reads, expected %0d", vif.park_count, Parked));
@@ -1608,11 +1614,11 @@ package tb_bank_pkg;
     endtask
 
     // One tracker serves a read miss whose list is full, so further reads of its line sleep in
-    // the park, while write misses fill the replay queue for want of a spare. The fill of that
-    // line wakes the park and frees the tracker, and every tracker is offered from then on, with
-    // read hits queued behind. Whenever the replay head and a woken park head can both go with
-    // the park's turn due over the replay queue and a new operation's turn due over the park,
-    // the park head must be picked.
+    // the read park, while write misses wait in the write park for want of a spare. The fill of
+    // that line wakes both parks and frees the tracker, and every tracker is offered from then
+    // on, with read hits queued behind. Whenever the write park head and a woken read park head
+    // can both go with the read park's turn due over the write park and a new operation's turn
+    // due over the read park, the read park head must be picked.
     task automatic test_park_turn();
       localparam int unsigned FillSet = 2;
       localparam int unsigned FirstWriteSet = 4;
@@ -1620,7 +1626,7 @@ package tb_bank_pkg;
       localparam int unsigned HitSets = 4;
       localparam int unsigned Sleepers = 6;
       localparam int unsigned Hits = 12;
-      localparam int unsigned Writes = chc_bank_pkg::ReplayDepth + 2;
+      localparam int unsigned Writes = chc_bank_pkg::TrackerWaitLimit + 2;
       localparam int unsigned SetupWait = 2000;
       localparam int unsigned FillWait = 500;
       localparam int unsigned DrainWait = 5000;
@@ -1653,11 +1659,11 @@ package tb_bank_pkg;
       fork
         while (watching) begin
           @(posedge vif.clk);
-          in_turn = !vif.snp_req && !vif.fill_req && vif.replay_req && vif.park_req &&
+          in_turn = !vif.snp_req && !vif.fill_req && vif.wpark_req && vif.park_req &&
               !vif.park_head_spare && vif.prefer_park && vif.new_can && vif.prefer_new;
           if (in_turn) begin
             in_case++;
-            if (vif.pick_park && !vif.pick_replay && !vif.pick_new) begin
+            if (vif.pick_park && !vif.pick_wpark && !vif.pick_new) begin
               park_picks += vif.advance;
             end else begin
               if (wrong_picks == 0) begin
@@ -1678,13 +1684,14 @@ package tb_bank_pkg;
         push_op(1'b0, fill_line, 0);
       end
 
-      // write misses find no spare, the first of them fill the replay queue
+      // write misses find no spare, and at least four of them wait in the write park
       for (int unsigned i = 0; i < Writes; i++) begin
         push_op(1'b1, line_at(FirstWriteSet + i, tag), 0, random_strb());
         tag++;
       end
       start = cycle;
-      while (((vif.park_count != Sleepers) || (vif.replay_count != chc_bank_pkg::ReplayDepth)) &&
+      while (((vif.park_count != Sleepers) ||
+              (vif.wpark_count < chc_bank_pkg::TrackerWaitLimit)) &&
              (cycle - start < SetupWait)) begin
         @(posedge vif.clk);
       end
@@ -1692,8 +1699,8 @@ package tb_bank_pkg;
       if (vif.park_count != Sleepers) begin
         fail($sformatf("park holds %0d reads, expected %0d", vif.park_count, Sleepers));
       end
-      if (vif.replay_count != chc_bank_pkg::ReplayDepth) begin
-        fail($sformatf("replay queue holds %0d writes", vif.replay_count));
+      if (vif.wpark_count < chc_bank_pkg::TrackerWaitLimit) begin
+        fail($sformatf("write park holds %0d writes", vif.wpark_count));
       end
 
       // the grant comes, the fill is taken and the hits queue behind it
@@ -1734,7 +1741,7 @@ package tb_bank_pkg;
       $display("MEASURE bank_park_turn %0d cycles in the case, %0d park picks, %0d other picks",
                in_case, park_picks, wrong_picks);
       if (in_case == 0) begin
-        fail("the park's turn over both the replay queue and new reads was never reached");
+        fail("the read park's turn over both the write park and new reads was never reached");
       end
       if (wrong_picks != 0) begin
         fail($sformatf(
@@ -1744,6 +1751,408 @@ package tb_bank_pkg;
              ));
       end
       wait_idle();
+    endtask
+
+    // every way of a set written with a dirty home line
+    task automatic dirty_set(int unsigned set, ref int unsigned tag);
+      for (int unsigned way = 0; way < Ways; way++) begin
+        push_op(1'b1, home_line(set, tag), 0);
+      end
+    endtask
+
+    // WbAck is withheld, and every table entry is taken by an eviction of the full set
+    task automatic hold_table(int unsigned set, ref int unsigned tag);
+      cfg_hold_ack = 1'b1;
+      cfg_entries  = 4;
+      for (int unsigned i = 0; i < cfg_entries; i++) begin
+        push_op(1'b0, home_line(set, tag), 0);
+      end
+      wait_idle(5);
+    endtask
+
+    // More write misses than there are tracker waiters wait for table entries that never free
+    // up, while WbAck is withheld. Write hits of the same bank to lines held M and E must still
+    // be answered, each within HitWait cycles of its acceptance and all of them within HitsWait
+    // cycles of being queued at the driver.
+    task automatic test_write_park_hits();
+      localparam int unsigned Hits = 12;
+      localparam int unsigned Writes = 10;
+      localparam int unsigned FullSet = 5;
+      localparam int unsigned SetupWait = 500;
+      localparam int unsigned HitWait = 16;
+      localparam int unsigned HitsWait = 64;
+      line_t hits[Hits];
+      int unsigned tag;
+      longint unsigned start;
+      tag = 1000;
+
+      // lines held M (written) and E (read under an exclusive grant) in four other sets
+      cfg_grant_s_percent = 0;
+      foreach (hits[i]) begin
+        hits[i] = home_line(i % 4, tag);
+        push_op(i % 2 == 0, hits[i], 0);
+      end
+      dirty_set(FullSet, tag);
+      wait_idle(5);
+      cfg_grant_s_percent = 30;
+      foreach (hits[i]) begin
+        if (sb.state_of(hits[i]) != ((i % 2 == 0) ? StM : StE)) begin
+          fail($sformatf("hit line %h is %s", hits[i], sb.state_of(hits[i]).name()));
+        end
+      end
+      hold_table(FullSet, tag);
+
+      // write misses of the full set that need a table entry
+      for (int unsigned i = 0; i < Writes; i++) begin
+        push_op(1'b1, home_line(FullSet, tag), 0, random_strb());
+      end
+      start = cycle;
+      while (((ops.size() != 0) || (vif.wpark_count != Writes)) && (cycle - start < SetupWait)) begin
+        @(posedge vif.clk);
+      end
+      if (ops.size() != 0) begin
+        fail($sformatf("%0d operations still wait at the bank's inputs", ops.size()));
+      end
+      if (vif.wpark_count != Writes) begin
+        fail($sformatf("write park holds %0d writes, expected %0d", vif.wpark_count, Writes));
+      end
+
+      // write hits of the same bank
+      sb.timed_lines.delete();
+      sb.timed_done  = 0;
+      sb.timed_worst = 0;
+      foreach (hits[i]) begin
+        sb.timed_lines[hits[i]] = 1'b1;
+        push_op(1'b1, hits[i], 0, random_strb());
+      end
+      start = cycle;
+      while ((sb.timed_done < Hits) && (cycle - start < HitsWait)) @(posedge vif.clk);
+      $display("MEASURE bank_write_hits_beside_park %0d of %0d answered in %0d cycles, worst %0d",
+               sb.timed_done, Hits, cycle - start, sb.timed_worst);
+      if (sb.timed_done < Hits) begin
+        fail($sformatf(
+             "%0d of %0d write hits answered within %0d cycles", sb.timed_done, Hits, HitsWait));
+      end else if (sb.timed_worst > HitWait) begin
+        fail($sformatf(
+             "a write hit took %0d cycles from its acceptance, bound %0d", sb.timed_worst, HitWait
+             ));
+      end
+      sb.timed_lines.delete();
+      foreach (hits[i]) begin
+        if (sb.state_of(hits[i]) != StM) begin
+          fail($sformatf("written hit line %h is %s", hits[i], sb.state_of(hits[i]).name()));
+        end
+      end
+      if (vif.wpark_count != Writes) begin
+        fail($sformatf("write park holds %0d writes after the hits", vif.wpark_count));
+      end
+
+      // WbAck comes back, and everything that waited completes
+      cfg_hold_ack = 1'b0;
+      cfg_entries  = TableEntries;
+      wait_idle();
+    endtask
+
+    // Writes of three lines of a full set wait in the write park, the first of each line for a
+    // table entry and the rest behind it, with misses of other lines and reads of the first
+    // line among them. Once the table frees up, the first line's list fills, so some of its
+    // writes wait for the fill after leaving the park while younger ones wait behind them. The
+    // writes of the first line must be decided in the order the bank took them, and every read
+    // and the final reads must match that order.
+    task automatic test_write_park_order();
+      localparam int unsigned Lines = 3;
+      localparam int unsigned PerLine = 8;
+      localparam int unsigned Others = 6;
+      localparam int unsigned FullSet = 7;
+      localparam int unsigned SetupWait = 800;
+      line_t line[Lines];
+      list_req_t accepted[$];
+      list_req_t decided[$];
+      int unsigned tag;
+      int unsigned behind;
+      longint unsigned start;
+      bit watching;
+      tag = 1100;
+      behind = 0;
+      watching = 1'b1;
+      dirty_set(FullSet, tag);
+      wait_idle(5);
+      hold_table(FullSet, tag);
+      foreach (line[i]) begin
+        line[i] = home_line(FullSet, tag);
+      end
+      sb.watch_line = line[0];
+      sb.watch_accepted.delete();
+      sb.watch_decided.delete();
+      fork
+        while (watching) begin
+          @(posedge vif.clk);
+          behind += vif.write_behind;
+        end
+      join_none
+
+      for (int unsigned round = 0; round < PerLine; round++) begin
+        foreach (line[i]) begin
+          push_op(1'b1, line[i], 0, (round % 2 == 0) ? '1 : random_strb());
+        end
+        if (round % 3 == 1) begin
+          push_op(1'b0, line[0], 0);
+        end
+        if (round < Others) begin
+          push_op(1'b1, home_line(FullSet, tag), 0, random_strb());
+        end
+      end
+      start = cycle;
+      while ((ops.size() != 0) && (cycle - start < SetupWait)) @(posedge vif.clk);
+      repeat (20) @(posedge vif.clk);
+      if (ops.size() != 0) begin
+        fail($sformatf("%0d operations still wait at the bank's inputs", ops.size()));
+      end
+      if (vif.wpark_count != Lines * PerLine + Others) begin
+        fail($sformatf(
+             "write park holds %0d writes, expected %0d", vif.wpark_count, Lines * PerLine + Others
+             ));
+      end
+
+      // the table frees up
+      cfg_hold_ack = 1'b0;
+      cfg_entries  = TableEntries;
+      wait_idle();
+      watching = 1'b0;
+      foreach (sb.watch_accepted[i]) begin
+        if (sb.watch_accepted[i].write) begin
+          accepted.push_back(sb.watch_accepted[i]);
+        end
+      end
+      foreach (sb.watch_decided[i]) begin
+        if (sb.watch_decided[i].write) begin
+          decided.push_back(sb.watch_decided[i]);
+        end
+      end
+      $display("MEASURE bank_write_park_order %0d writes of the line decided, %0d rejected behind",
+               decided.size(), behind);
+      if ((accepted.size() != PerLine) || (decided.size() != PerLine)) begin
+        fail($sformatf(
+             "%0d writes of the line taken and %0d decided, expected %0d",
+             accepted.size(),
+             decided.size(),
+             PerLine
+             ));
+      end else begin
+        foreach (accepted[i]) begin
+          if (decided[i] != accepted[i]) begin
+            fail($sformatf(
+                 "write %0d of the line decided as write entry %0d, taken as %0d",
+                 i,
+                 decided[i].idx,
+                 accepted[i].idx
+                 ));
+          end
+        end
+      end
+      if (behind == 0) begin
+        fail("no write was rejected behind a parked write of its line");
+      end
+      sb.watch_line = '1;
+    endtask
+
+    function automatic bit dut_head_behind();
+      return tb_bank.u_dut.u_wpark.head_behind_q;
+    endfunction
+
+    // every write-burst entry holds a write of one line of a full set while the table is held
+    task automatic test_write_park_full();
+      localparam int unsigned FullSet = 7;
+      localparam int unsigned Writes = 128;
+      int unsigned tag;
+      line_t line;
+      longint unsigned start;
+      line_t other;
+      bit saw_behind_full;
+      tag   = 1200;
+      other = home_line(3, tag);
+      push_op(1'b0, other, 0);
+      dirty_set(FullSet, tag);
+      wait_idle(5);
+      hold_table(FullSet, tag);
+      line = home_line(FullSet, tag);
+      for (int unsigned i = 0; i < Writes; i++) begin
+        push_op(1'b1, line, 0, random_strb());
+      end
+      start = cycle;
+      while ((vif.wpark_count != Writes) && (cycle - start < 3000)) @(posedge vif.clk);
+      $display("MEASURE park %0d writes after %0d cycles, head behind %0d", vif.wpark_count,
+               cycle - start, vif.write_behind);
+      repeat (50) @(posedge vif.clk);
+      $display("MEASURE ops left %0d", ops.size());
+      // an invalidation of another line of the bank wakes the sleeping oldest write, which
+      // leaves, is rejected again and goes back to the last place
+      push_snoop(SnpInv, other, 0);
+      repeat (50) @(posedge vif.clk);
+      $display("MEASURE after the wake: park %0d writes, head behind %0d", vif.wpark_count,
+               dut_head_behind());
+      saw_behind_full = (vif.wpark_count == Writes) && dut_head_behind();
+      cfg_hold_ack = 1'b0;
+      cfg_entries = TableEntries;
+      start = cycle;
+      while ((vif.wpark_count != 0) && (cycle - start < 20000)) @(posedge vif.clk);
+      $display("MEASURE after WbAck returns: park %0d writes after %0d cycles", vif.wpark_count,
+               cycle - start);
+      if (vif.wpark_count != 0) fail("write park never drains");
+      if (!saw_behind_full) fail("the park never filled with its head behind an older write");
+      wait_idle();
+    endtask
+
+
+    // write misses wait in the park for table entries, and snoops invalidate other lines of the
+    // bank now and then, while read hits of the bank are timed
+    task automatic test_write_park_wake_hits();
+      localparam int unsigned FullSet = 7;
+      localparam int unsigned Writes = 100;
+      localparam int unsigned Victims = 24;
+      localparam int unsigned Hits = 16;
+      localparam int unsigned HitBound = 64;
+      int unsigned wakes;
+      int unsigned tag;
+      line_t victims[Victims];
+      line_t hits[Hits];
+      longint unsigned start;
+      tag = 1300;
+      cfg_grant_s_percent = 0;
+      foreach (hits[i]) begin
+        hits[i] = home_line(i % 4, tag);
+        push_op(1'b0, hits[i], 0);
+      end
+      foreach (victims[i]) begin
+        victims[i] = home_line(8 + i % 8, tag);
+        push_op(1'b0, victims[i], 0);
+      end
+      dirty_set(FullSet, tag);
+      wait_idle(5);
+      hold_table(FullSet, tag);
+      for (int unsigned i = 0; i < Writes; i++) begin
+        push_op(1'b1, home_line(FullSet, tag), 0, random_strb());
+      end
+      start = cycle;
+      while ((vif.wpark_count != Writes) && (cycle - start < 3000)) @(posedge vif.clk);
+      $display("MEASURE park %0d writes", vif.wpark_count);
+      sb.timed_lines.delete();
+      sb.timed_done  = 0;
+      sb.timed_worst = 0;
+      foreach (hits[i]) sb.timed_lines[hits[i]] = 1'b1;
+      // one invalidation every 60 cycles, and a read hit every 8 cycles
+      fork
+        foreach (victims[i]) begin
+          push_snoop(SnpInv, victims[i], 0);
+          wakes++;
+          repeat (60) @(posedge vif.clk);
+        end
+      join_none
+      for (int unsigned round = 0; round < 8; round++) begin
+        foreach (hits[i]) push_op(1'b0, hits[i], 8);
+      end
+      start = cycle;
+      while ((sb.timed_done < 8 * Hits) && (cycle - start < 4000)) @(posedge vif.clk);
+      $display("MEASURE read hits beside a waking write park: %0d of %0d in %0d cycles, worst %0d",
+               sb.timed_done, 8 * Hits, cycle - start, sb.timed_worst);
+      if (sb.timed_done < 8 * Hits) fail("read hits did not all complete beside the write park");
+      if (sb.timed_worst > HitBound)
+        fail($sformatf(
+             "read hit took %0d cycles beside a waking write park, bound %0d",
+             sb.timed_worst,
+             HitBound
+             ));
+      if (wakes == 0) fail("no invalidation reached the bank while the hits ran");
+      sb.timed_lines.delete();
+      cfg_hold_ack = 1'b0;
+      cfg_entries  = TableEntries;
+      wait_idle();
+    endtask
+
+    // writes of a few lines per set stream into sets of dirty lines while the table offers few
+    // entries, so parked writes of a line leave while a younger write of the line waits at the
+    // park's head and while new writes of the line are probed in S1, one right behind another.
+    // Each meeting must be reached, a leave must never meet a rotation of its line, and the
+    // scoreboard and the final reads check the order of the writes of every line
+    task automatic test_write_park_leave();
+      localparam int unsigned FirstSet = 8;
+      localparam int unsigned DirtySets = 4;
+      localparam int unsigned LinesPerSet = 24;
+      localparam int unsigned MaxRounds = 40;
+      localparam int unsigned RoundOps = 60;
+      line_t pool[$];
+      int unsigned tag;
+      int unsigned rotations;
+      int unsigned kept;
+      int unsigned probes;
+      int unsigned pushes;
+      int unsigned rounds;
+      bit watching;
+      tag = 1200;
+      rotations = 0;
+      kept = 0;
+      probes = 0;
+      pushes = 0;
+      watching = 1'b1;
+      for (int unsigned set = FirstSet; set < FirstSet + DirtySets; set++) begin
+        dirty_set(set, tag);
+        for (int unsigned i = 0; i < LinesPerSet; i++) begin
+          pool.push_back(home_line(set, tag));
+        end
+      end
+      wait_idle(5);
+      fork
+        while (watching) begin
+          @(posedge vif.clk);
+          rotations += vif.leave_meets_rotation;
+          kept += vif.leave_meets_kept_head;
+          probes += vif.leave_meets_probe;
+          pushes += vif.push_meets_probe;
+        end
+      join_none
+
+      cfg_entries = 3;
+      cfg_spare_gap_percent = 30;
+      cfg_victim_hold_max = 6;
+      rounds = 0;
+      while ((rounds < MaxRounds) && ((kept == 0) || (probes == 0) || (pushes == 0))) begin
+        for (int unsigned i = 0; i < RoundOps; i++) begin
+          line_t target;
+          target = pool[$urandom_range(pool.size()-1)];
+          repeat ($urandom_range(
+              4, 2
+          )) begin
+            push_op(1'b1, target, 0, random_strb());
+          end
+          if ($urandom_range(7) == 0) begin
+            push_op(1'b0, target, 0);
+          end
+          while (ops.size() > 12) @(posedge vif.clk);
+        end
+        rounds++;
+      end
+      wait_idle();
+      watching = 1'b0;
+      cfg_entries = TableEntries;
+      cfg_spare_gap_percent = 0;
+      cfg_victim_hold_max = 4;
+      $display(
+          "MEASURE bank_write_park_leave %0d rounds, leave meets kept head %0d, %s %0d, %s %0d, %s %0d",
+          rounds, kept, "leave meets rotation", rotations, "leave meets probe", probes,
+          "push meets probe", pushes);
+      if (kept == 0) begin
+        fail("a leave never met a kept head of its line");
+      end
+      if (rotations != 0) begin
+        fail($sformatf(
+             "%0d leaves met a rotation of their line, which the kept head rules out", rotations));
+      end
+      if (probes == 0) begin
+        fail("a leave never met a probe of its line");
+      end
+      if (pushes == 0) begin
+        fail("a push never met a probe of its line");
+      end
     endtask
 
     task automatic test_flush();
@@ -2193,6 +2602,11 @@ package tb_bank_pkg;
             "park_hits": test_park_hits();
             "park_full": test_park_full();
             "park_turn": test_park_turn();
+            "write_park_hits": test_write_park_hits();
+            "write_park_order": test_write_park_order();
+            "write_park_leave": test_write_park_leave();
+            "write_park_full": test_write_park_full();
+            "write_park_wake_hits": test_write_park_wake_hits();
             "flush": test_flush();
             "errors": test_errors();
             "order": test_order();
