@@ -26,6 +26,7 @@ chc_port_buf.sv
 chc_port_alloc.sv
 chc_port_order.sv
 chc_port_split.sv
+chc_port_line_order.sv
 chc_port_issue.sv
 chc_port_rsp.sv
 chc_port_read.sv

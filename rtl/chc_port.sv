@@ -56,6 +56,14 @@ module chc_port
   logic   rd_beat_illegal;
   slot_t  rd_beat_slot;
   logic   rd_beat_take;
+
+  axi_id_t rd_beat_id;
+  logic    rd_issue_valid;
+  line_t   rd_issue_line;
+  logic    rd_issue_illegal;
+  slot_t   rd_issue_slot;
+  logic    rd_issue_take;
+
   logic   wr_beat_valid;
   line_t  wr_beat_line;
   logic   wr_beat_illegal;
@@ -102,6 +110,7 @@ module chc_port
       .ar_hold_i     (ar_hold),
       .beat_valid_o  (rd_beat_valid),
       .beat_line_o   (rd_beat_line),
+      .beat_id_o     (rd_beat_id),
       .beat_illegal_o(rd_beat_illegal),
       .beat_slot_o   (rd_beat_slot),
       .beat_take_i   (rd_beat_take),
@@ -113,6 +122,24 @@ module chc_port
       .done_err_i    (done_err),
       .blk_valid_i,
       .drained_o     (rd_drained)
+  );
+
+  chc_port_line_order u_line_order (
+      .clk_i,
+      .rst_ni,
+      .beat_valid_i   (rd_beat_valid),
+      .beat_line_i    (rd_beat_line),
+      .beat_id_i      (rd_beat_id),
+      .beat_illegal_i (rd_beat_illegal),
+      .beat_slot_i    (rd_beat_slot),
+      .beat_take_o    (rd_beat_take),
+      .issue_valid_o  (rd_issue_valid),
+      .issue_line_o   (rd_issue_line),
+      .issue_illegal_o(rd_issue_illegal),
+      .issue_slot_o   (rd_issue_slot),
+      .issue_take_i   (rd_issue_take),
+      .done_i         (done_valid && !done_write),
+      .done_slot_i    (done_idx)
   );
 
   chc_port_write u_write (
@@ -147,11 +174,11 @@ module chc_port
       .clk_i,
       .rst_ni,
       .instance_id_i,
-      .rd_valid_i   (rd_beat_valid),
-      .rd_line_i    (rd_beat_line),
-      .rd_illegal_i (rd_beat_illegal),
-      .rd_slot_i    (rd_beat_slot),
-      .rd_take_o    (rd_beat_take),
+      .rd_valid_i   (rd_issue_valid),
+      .rd_line_i    (rd_issue_line),
+      .rd_illegal_i (rd_issue_illegal),
+      .rd_slot_i    (rd_issue_slot),
+      .rd_take_o    (rd_issue_take),
       .wr_valid_i   (wr_beat_valid),
       .wr_line_i    (wr_beat_line),
       .wr_illegal_i (wr_beat_illegal),

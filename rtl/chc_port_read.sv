@@ -19,12 +19,13 @@ module chc_port_read
     output axi_r_t  s_r_o,
     input  logic    ar_hold_i,
 
-    // beats to the issue stage
-    output logic  beat_valid_o,
-    output line_t beat_line_o,
-    output logic  beat_illegal_o,
-    output slot_t beat_slot_o,
-    input  logic  beat_take_i,
+    // beats to the line order stage
+    output logic    beat_valid_o,
+    output line_t   beat_line_o,
+    output axi_id_t beat_id_o,
+    output logic    beat_illegal_o,
+    output slot_t   beat_slot_o,
+    input  logic    beat_take_i,
 
     // return data and completions
     input logic  ret_wr_en_i,
@@ -141,6 +142,7 @@ module chc_port_read
   // a slot is taken per beat in beat order, which fixes the id order of r
   assign beat_valid_o = split_valid && slot_valid;
   assign beat_line_o = split_line;
+  assign beat_id_o = split_id;
   assign beat_illegal_o = split_illegal;
   assign beat_slot_o = slot_idx;
   assign take = beat_take_i;
