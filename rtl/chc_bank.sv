@@ -141,6 +141,7 @@ module chc_bank
   lookup_t s2_lookup_q;
   data_t s2_data_q;
   strb_t s2_strb_q;
+  park_line_t s1_probe_line_q;
   park_count_t s2_ahead_q;
   decision_t decision;
   late_t s3_q;
@@ -167,6 +168,7 @@ module chc_bank
   park_count_t wpark_count;
   park_count_t wpark_trk_count;
   park_count_t wpark_claim;
+  park_count_t wpark_held_q;
   logic wpark_room;
   logic wpark_trk_full;
   logic s2_cluster;
@@ -269,9 +271,11 @@ module chc_bank
   assign advance = !hold;
 
   // a parked write gives up its place when it leaves, so every write in S1, S2 and the push
-  // register may need one again
+  // register may need one again. the writes that hold a place that way are counted in a
+  // register, which rises when a new write enters S1 and falls when S2 completes a write, so
+  // the room check in S0 is a single flop
   always_comb begin
-    wpark_claim = wpark_count + ParkCountWidth'(wpark_push_q) + ParkCountWidth'(1'b1);
+    wpark_claim = wpark_count + ParkCountWidth'(wpark_push_q);
     if (s1_valid_q && (s1_q.kind == OpCluster) && s1_q.write) begin
       wpark_claim = wpark_claim + ParkCountWidth'(1'b1);
     end
@@ -280,7 +284,16 @@ module chc_bank
     end
   end
 
-  assign wpark_room = wpark_claim <= ParkCountWidth'(ParkDepth);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wpark_held_q <= '0;
+    end else begin
+      wpark_held_q <= wpark_held_q + ParkCountWidth'(pick_write && advance) -
+          ParkCountWidth'(s2_cluster && s2_q.write && !decision.reject);
+    end
+  end
+
+  assign wpark_room = wpark_held_q < ParkCountWidth'(ParkDepth);
 
   // a fill must never be held in S1, since its fill buffer read is timed from the take
   assign snp_req = init_done_q && snp_i.valid;
@@ -429,6 +442,7 @@ module chc_bank
   always_ff @(posedge clk_i) begin
     if (advance) begin
       s1_q <= s0_op;
+      s1_probe_line_q <= park_line_t'(s0_op.line >> BankWidth);
       s1_data_q <= pick_wpark ? wpark_head_op.data : wr_in_op.data;
       s1_strb_q <= pick_wpark ? wpark_head_op.strb : wr_in_op.strb;
       s2_q <= s1_q;
@@ -492,12 +506,17 @@ module chc_bank
   assign s2_cluster = s2_valid_q && (s2_q.kind == OpCluster);
   assign s2_write_queued = s2_q.write && (s2_ahead_q != '0);
 
+  // the probe compares S1's line with every place, so it has its own copy of that line, which
+  // keeps the load off the flops of the tag compare
+  `CHC_ASSERT(ProbeLineAgrees,
+              s1_valid_q |-> (s1_probe_line_q == park_line_t'(s1_q.line >> BankWidth)))
+
   // an operation rejected in S2 reaches its park's tail a cycle later, which keeps the decision
   // off the park's flags. the wake is registered as well, so a change of the tags in S2 behind
   // the operation still wakes it. the payloads load every cycle to keep the reject off their
   // enables
-  assign park_push = decision.reject && !s2_q.write;
-  assign wpark_push = decision.reject && s2_q.write;
+  assign park_push   = decision.reject && !s2_q.write;
+  assign wpark_push  = decision.reject && s2_q.write;
   assign wpark_leave = s2_cluster && s2_q.from_write_park && !decision.reject;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -586,7 +605,7 @@ module chc_bank
       .wake_i           (park_wake_q),
       .push_line_i      (park_line_t'(wpark_push_op_q.line >> BankWidth)),
       .push_ahead_i     (wpark_push_ahead_q),
-      .probe_line_i     (park_line_t'(s1_q.line >> BankWidth)),
+      .probe_line_i     (s1_probe_line_q),
       .probe_count_o    (wpark_probe_count),
       .leave_i          (wpark_leave_q),
       .leave_line_i     (wpark_leave_line_q),
@@ -735,7 +754,8 @@ module chc_bank
   // pipeline
   `CHC_ASSERT(HoldOneCycle, hold |=> !hold)
   `CHC_ASSERT(FillNeverHeld, hold |-> (s1_q.kind != OpFill))
-  `CHC_ASSERT(WriteParkNeverOverflows, wpark_claim <= ParkCountWidth'(ParkDepth + 1))
+  `CHC_ASSERT(WriteParkHeldCounted, wpark_held_q == wpark_claim)
+  `CHC_ASSERT(WriteParkNeverOverflows, wpark_held_q <= ParkCountWidth'(ParkDepth))
   `CHC_ASSERT(ParkedOpIsWrite, s2_valid_q && s2_q.from_write_park |-> s2_q.write)
   `CHC_ASSERT(WriteBehindLineRejected,
               s2_cluster && s2_write_queued && !s2_q.from_write_park |-> decision.reject)
