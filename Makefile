@@ -101,8 +101,8 @@ SYNTH_LEFS := $(ASAP7)/lef/asap7_tech_1x_201209.lef $(ASAP7)/lef/asap7sc7p5t_28_
   $(foreach size,32x46 64x64 128x64,$(ASAP7)/lef/fakeregfile_$(size).lef)
 SYNTH_RC := $(ASAP7)/setRC.tcl
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-# tag, data, fill buffer, table data, read return buffer and read park arrays
-SYNTH_MACROS := fakeregfile_128x64=1108 fakeregfile_64x64=16
+# tag, data, fill buffer, table data, read return buffer, read park and write park arrays
+SYNTH_MACROS := fakeregfile_128x64=1148 fakeregfile_64x64=16
 
 # home agent: four filters of 16 x 9 macros, eight transaction data halves of 9, the host read
 # return buffer of 12 and the host write data buffer of 13
@@ -186,7 +186,7 @@ coverage:
 # layout of the Sets=16 instance under the stock flow, run outside CI
 PNR_CONFIG := syn/pnr/config.mk
 PNR_NICKNAME := chc_dcc_16
-PNR_MACROS := fakeregfile_128x64=76 fakeregfile_64x64=16 fakeregfile_32x46=56
+PNR_MACROS := fakeregfile_128x64=116 fakeregfile_64x64=16 fakeregfile_32x46=56
 PNR_STAGE ?= grt
 PNR_DIR = $(abspath $(BUILD))/pnr
 
