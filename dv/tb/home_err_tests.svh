@@ -861,6 +861,9 @@ virtual class chc_err_burst_test extends chc_err_test;
     expected.delete();
     foreach (lines[n]) begin
       err_beat_e cause = beat_cause(write, illegal, lines[n], write ? strb[n] : '1);
+      // a later read beat of the line waits for the failed one, then misses without the fault
+      if (!write && cause == BeatHbmRead)
+        for (int m = 0; m < n; m++) if (lines[m] == lines[n]) cause = BeatOkay;
       expected.push_back(is_error(cause));
       causes[cause] = cause;
       if (cause_count.exists(cause)) cause_count[cause]++;
@@ -1054,6 +1057,10 @@ class chc_test_err_burst_causes extends chc_err_burst_test;
     line_t untouched;
     axi_ax_t reads[$];
     axi_ax_t writes[$];
+    axi_id_t waiting_ids[$] = '{17, 18, 19};
+    int waiting[$];
+    bit waiting_expected[$][$];
+    data_t line_data;
 
     dev = $urandom_range(Devices - 1);
     other = (dev + 1 + $urandom_range(Devices - 2)) % Devices;
@@ -1118,15 +1125,52 @@ class chc_test_err_burst_causes extends chc_err_burst_test;
     arm_fault(fault_addr);
     home.hbm.read_release[line_of(fault_addr)] = Held;
     strb.delete();
-    start_burst_of("fixed read of a failing line", 1'b0, ax_of(9, fault_addr, 2, 6, 0), 1'b0, strb,
-                   handle, expected);
+    waiting.delete();
+    waiting_expected.delete();
+    foreach (waiting_ids[i]) begin
+      start_burst_of("read of a failing line", 1'b0, ax_of(waiting_ids[i], fault_addr, 0, 6, 1),
+                     1'b0, strb, handle, expected);
+      waiting.push_back(handle);
+      waiting_expected.push_back(expected);
+    end
     strb = '{'1};
     start_burst_of("write to a failing line", 1'b1, ax_of(10, fault_addr, 0, 6, 1), 1'b0, strb,
                    held, held_expected);
     home.wait_cycles(100);
+    if (!hbm_read_pending(dev, line_of(fault_addr)))
+      fail("reads of a failing line: the hbm read never came");
+    foreach (waiting[i]) begin
+      cluster.axi_result(waiting[i], done, accepted, resp, rdata, times);
+      if (accepted < 0) fail($sformatf("read of a failing line, id %0d not taken", waiting_ids[i]));
+    end
+    home.hbm.read_release[line_of(fault_addr)] = home.cycle();
+    foreach (waiting[i])
+      check_burst($sformatf("read of a failing line, id %0d", waiting_ids[i]), 1'b0, waiting[i],
+                  waiting_expected[i]);
+    check_burst("write to a failing line", 1'b1, held, held_expected);
+    home.hbm.read_release.delete(line_of(fault_addr));
+    fault_used(fault_addr);
+
+    // a fixed read of one id: beats 1 and 2 follow the failed beat 0 and miss again
+    fault_addr = region_base(local_region) + 8192 + 64;
+    arm_fault(fault_addr);
+    home.hbm.read_release[line_of(fault_addr)] = Held;
+    strb.delete();
+    start_burst_of("fixed read of a failing line", 1'b0, ax_of(9, fault_addr, 2, 6, 0), 1'b0, strb,
+                   handle, expected);
+    home.wait_cycles(100);
     home.hbm.read_release[line_of(fault_addr)] = home.cycle();
     check_burst("fixed read of a failing line", 1'b0, handle, expected);
-    check_burst("write to a failing line", 1'b1, held, held_expected);
+    cluster.axi_result(handle, done, accepted, resp, rdata, times);
+    line_data = home.mem_peek(line_of(fault_addr));
+    for (int n = 1; n < rdata.size(); n++)
+      if (rdata[n] !== line_data)
+        fail($sformatf(
+             "fixed read of a failing line: R beat %0d data %h, expected %h",
+             n,
+             rdata[n][63:0],
+             line_data[63:0]
+             ));
     home.hbm.read_release.delete(line_of(fault_addr));
     fault_used(fault_addr);
     strb.delete();
