@@ -21,6 +21,8 @@ package chc_bhome_pkg;
   `include "home_table_tests.svh"
   `include "home_table_wait_tests.svh"
   `include "home_table_spread_tests.svh"
+  `include "home_order_tests.svh"
+  `include "home_write_wait_tests.svh"
 
   // checkers report through the home when there is one
   function automatic void tb_error(string msg);

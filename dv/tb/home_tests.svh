@@ -945,6 +945,14 @@ task chc_bhome::run_home_test(string name, output bit handled);
     test = chc_table_spread_test_create(name, this);
     handled = test != null;
   end
+  if (!handled) begin
+    test = chc_order_test_create(name, this);
+    handled = test != null;
+  end
+  if (!handled) begin
+    test = chc_write_wait_test_create(name, this);
+    handled = test != null;
+  end
   if (!handled) return;
   if (cluster == null) begin
     report_error($sformatf("%s: no cluster traffic given to the home", name));
