@@ -325,18 +325,21 @@ recomputed the streaming figure with a cycle model of the trackers, table and re
      - The table is full and WbAck withheld. Four write misses of bank 0 fill the replay queue,
        seven more write beats of bank 0 fill the bank's and the port's write queues, and the
        next write beat holds the in-order W channel, so writes of other banks wait.
-     - medium
-     - No fix. W beats carry no ID and must be taken in order, so a bound is kept, and the
-       interface states it (Cluster port, Ready behaviour).
-     - Top-level run ``top.table_full_write_hits`` (read hits of every bank go on while the
-       write misses wait).
+     - high
+     - Rejected writes wait in a write park of 128 places per bank with their data, so a write
+       hit of any bank goes on while write misses wait for table entries. W beats are taken in
+       order, so the W channel waits only once 128 write beats wait in one bank, which a master
+       of single-beat writes cannot reach past the port's 128 write bursts.
+     - Top-level runs ``top.table_wait_write_hit_same_bank``,
+       ``top.table_wait_write_hit_other_banks`` and ``top.table_full_write_miss_write_hits``
+       and their ``top16`` twins, and bank unit runs ``bank.write_park_*``.
    * - DR-28
      - The interface said that beats of one line reach the cache in AR order among the reads, so
        of the reads of a failed miss the earlier ones joined. A parked read can now pass a later
        one.
      - low
-     - The interface states that order for writes only. Read beats of one line can reach the
-       cache in any order.
+     - The interface states that order for writes and for the reads of one ID. Read beats of one
+       line from different IDs can reach the cache in any order.
      - Top-level runs ``top.err_*`` (failed misses with beats that join).
    * - DR-29
      - The park's RAM could be read at the word it writes in the same cycle, which returns
@@ -363,6 +366,42 @@ recomputed the streaming figure with a cycle model of the trackers, table and re
        on the new operations.
      - ``make synth`` (full size) and ``make pnr PNR_STAGE=finish``, and the bank and top-level
        runs of the park and of the table-full cases.
+   * - DR-32
+     - Read A (ID 48, line X) waits in the read park for a table entry. A snoop invalidates
+       another way of X's set, read B (ID 48, line X) takes that way and fills X, and a write of
+       another ID makes X M. A leaves the park and hits, so R of ID 48 returns A with the write's
+       bytes and then B with the line from before the write, against the AXI ordering model.
+     - high
+     - The port's line order stage passes a read beat to the banks only after the data of the
+       earlier read beat of its ID and line has reached the port.
+     - Top-level run ``top.read_order_one_id`` and its ``top16`` twin.
+   * - DR-33
+     - The table is full and WbAck withheld, and 128 writes of one line fill bank 0's write park.
+       A wake sends the oldest write round again, so the head is a younger write of the line
+       whose count of older writes is one, and the oldest sits further back. A full park did not
+       rotate, so no write of the park could leave again.
+     - high
+     - The FIFO takes a push in the cycle of a pop while full, and a full write park rotates. The
+       park keeps all 128 places.
+     - Bank unit run ``bank.write_park_full``.
+   * - DR-34
+     - 100 write misses sleep in the write park for table entries while an invalidation reaches
+       the bank every 60 cycles. Each wake sends every parked write through S0 again before new
+       operations, so read hits of the bank waited up to 1,578 cycles.
+     - high
+     - A woken write park head alternates with new operations, as the read park head does. It
+       takes its turn from a register, so its pick does not depend on the new operations.
+     - Bank unit run ``bank.write_park_wake_hits`` (worst read hit 7 cycles).
+   * - DR-35
+     - A chain of parked writes of one line left at one per turn of the park, because the next
+       write of the line had rotated to the tail before the leave of the one ahead lowered its
+       count. 127 such writes took 5,320 cycles to drain.
+     - medium
+     - A head behind an older write of its line stays at the head while that write is in S1, S2
+       or the leave register.
+     - Bank unit runs ``bank.write_park_leave`` (a leave meets its kept head, and never a rotation
+       of its line) and ``bank.write_park_full`` (128 writes of one line drain in 1,179
+       cycles).
 
 
 Home agent

@@ -425,13 +425,16 @@ holds the bursts behind it. While all 64 trackers are busy, misses wait, and whe
 behind them is free.
 
 A miss that waits for a table entry, for example while the home withholds WbAck, waits inside the
-cache. A read miss that waits there holds up no other beat, so hits, fills and snoops of every
-bank go on. While four read misses of one bank wait for trackers, that bank takes no further read
-beats, and because read beats are taken in order, the read channel then waits as well. Write
-beats of one bank queue behind write misses of that bank that wait for a tracker or a table entry,
-four of them at most. Once seven more write beats of that bank have queued, the W channel waits,
-because W beats are taken in order, so later write beats of every bank wait too, while read beats
-go on.
+cache and holds up no other beat, so hits, fills and snoops of every bank go on. Each bank has
+room for 128 waiting read beats and 128 waiting write beats. A read beat always finds room,
+because the port has 128 read slots. A waiting write beat keeps its write-burst entry, so a master
+of single-beat writes waits only at the port's limit of 128 write bursts. Write beats beyond the
+128 that wait in one bank (possible with bursts of several beats) queue at the bank, and once
+seven more of them have queued the W channel waits, because W beats are taken in order. Later
+write beats of every bank then wait too, while read beats go on. While four read misses of one
+bank wait for trackers, that bank takes no further read beats, and because read beats are taken
+in order, the read channel then waits as well. Four write misses of one bank that wait for
+trackers hold its write beats and the W channel in the same way.
 
 The master must accept R and B in finite time, although a held R or B does not stop the block
 from answering snoops.
@@ -1103,6 +1106,10 @@ the order is free, either order is correct and a checker must accept both.
 
    * - Case
      - Outcome
+   * - Two reads of one line from one ID, in different bursts or in one burst
+     - Performed in the order in which their ARs were accepted, and within a burst in beat order.
+       The later read returns the line as the earlier one did or newer. The later read reaches the
+       cache only after the data of the earlier one has reached the port.
    * - Two reads of one line from different IDs
      - Each returns the line as it is held when the read is performed. The order of their R
        beats is free.
@@ -1125,7 +1132,8 @@ the order is free, either order is correct and a checker must accept both.
        the line that reaches the cache after that step, or finds the five places taken, starts a
        new miss and gets the outcome of that miss. Write beats of one line reach the cache in the
        order in which the port accepted their W beats, so among the writes the beats that joined
-       come before those that did not. Read beats of one line can reach the cache in any order. A beat answered before the GO_ERR
+       come before those that did not. Read beats of one line and one ID reach the cache in AR order,
+       and read beats of different IDs in any order. A beat answered before the GO_ERR
        is at ``rsp_valid_i`` or the failing R beat is taken did not join. A read beat whose AR,
        or a write beat whose W beat, is accepted after the port has sent an R beat or B that the
        failed miss answered, or after a request for the line (RdShared, RdOwn or HBM read) has

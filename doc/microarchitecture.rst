@@ -21,7 +21,7 @@ younger operation always sees the result of an older one.
    * - Tag pipeline
      - ``chc_bank`` (4)
      - Read and write input queues, arbiter, tag RAM, tree pseudo-LRU, hazard logic, decide
-       stage, replay queue, read park, response queue
+       stage, write park, read park, response queue
    * - Data array
      - ``chc_data_array`` (4)
      - ``Sets`` x 16 lines of 512 bits per bank, read-merge-write datapath
@@ -69,9 +69,17 @@ A read therefore never waits behind a write or behind a read of a stalled bank, 
 only behind writes. The W channel is in order, so a write beat that finds the write queue of its
 bank full holds the later write beats of every bank.
 
-A read beat takes one of 128 slots of the read return buffer when it is issued, and a write burst
-takes one of 128 write-burst entries when its AW is accepted. Responses from the banks arrive on
-one response bus at one per cycle and always find their slot or entry, so the bus does not wait on
+A read beat takes one of 128 slots of the read return buffer when the line order stage takes it.
+That stage keeps, per slot in flops, the beat's line and ID and whether it is the youngest live
+beat of that line and ID. A beat whose line and ID match such a beat is held, and the older beat
+records it as its successor. When the older beat's data reaches the port, the held beat is
+released and goes to the banks ahead of new read beats. A beat without a match goes on in the
+cycle after it was taken. Reads of one ID to one line therefore reach the banks one at a time, in
+AR order. Their R beats leave in that order anyway, so the later read loses at most the time of
+its own bank pass. This includes beats of one narrow or FIXED burst that fall on one line.
+
+A write burst takes one of 128 write-burst entries when its AW is accepted. Responses from the
+banks arrive on one response bus at one per cycle and always find their slot or entry, so the bus does not wait on
 R or B. R sends the oldest beat of each ID once its data is in, choosing among IDs in round-robin
 order. B is sent for the oldest burst of an ID once all its beats have completed.
 
@@ -93,7 +101,7 @@ Tag pipeline
 ============
 
 Each bank accepts one operation per cycle. Operations are cluster reads and writes, fills,
-snoops, flush steps, init steps, replayed writes and parked reads. A cluster operation enters the
+snoops, flush steps, init steps, parked writes and parked reads. A cluster operation enters the
 bank's read or write input queue as ``op_i.write`` selects, and each input queue signals its own
 ready (``op_rd_ready_o``, ``op_wr_ready_o``), which is high once the init walk has ended and while
 that queue is not full.
@@ -121,20 +129,22 @@ that queue is not full.
 Arbitration
 -----------
 
-S0 takes, in order of priority, a snoop or a fill, a write from the replay queue, the head of
-the read park, a flush or init step, and a new cluster operation from the input queues. When a
-snoop and a fill both wait they alternate, so neither starves, and a new read and a new write
-alternate in the same way. When the replay queue and the park both have an entry that can go, they
-take turns, so that write misses streaming through the replay queue do not take every tracker spare
-from the parked reads. A park head that leaves because its spare is valid goes ahead of new cluster
-operations, and one that a change of the tags woke alternates with them, so reads that wake
-together in the park take at most every other slot from new work. Replays, parked reads, fills and new cluster operations each need a
-free place in the response queue.
+S0 takes, in order of priority, a snoop or a fill, the head of the write park, the head of the
+read park, a flush or init step, and a new cluster operation from the input queues. When a snoop
+and a fill both wait they alternate, so neither starves, and a new read and a new write alternate
+in the same way. When both parks have a head that can go, they take turns, so that write misses
+streaming through the write park do not take every tracker spare from the parked reads. A park
+head that leaves because its spare is valid goes ahead of new cluster operations, and one that a
+change of the tags woke alternates with them, so operations that wake together in a park take at
+most every other slot from new work. The write park decides its turn from a register alone, so on
+its turn it yields for one cycle even when no new operation waits. Parked operations, fills and
+new cluster operations each need a free place in the response queue.
 
-A new read needs nothing more. A new write enters only while the replay queue has room for
-itself and for every write in S1 and S2 that did not come from the replay queue, and only if no
-write to its line is in the replay queue. The heads of the input queues and of the park, and the
-park head's fill flag, are registers, which keeps the arbitration path short.
+A new read needs nothing more. A new write enters only while the write park has room for itself,
+for every write in S1 and S2 and for the write in the park's push register, and while fewer than
+four parked writes wait for trackers. The heads of the input
+queues and of both parks, and the flags that say whether a park head can leave, are registers,
+which keeps the arbitration path short.
 
 .. list-table::
    :header-rows: 1
@@ -155,9 +165,9 @@ park head's fill flag, are registers, which keeps the arbitration path short.
    * - Bank write input queue
      - 4
      - Line, local bit, write-burst entry, strobes, data
-   * - Replay queue
-     - 4
-     - Rejected writes with their payload and wait reason
+   * - Write park
+     - 128
+     - Rejected writes with their payload, wait reason and count of older writes of their line
    * - Read park
      - 128
      - Rejected reads with their wait reason
@@ -202,10 +212,11 @@ Rejection
 
 A cluster operation that cannot finish in S2 is rejected without changing any state. The reasons
 are: no spare tracker or table entry, a full secondary list (four secondaries), all 16 ways of the
-set in P, or a busy victim register, and for a write also a write of its line in the replay queue.
-The bank counts its own evictions in S3 and S4 together with the register's busy flag, so it does
-not send a victim to an occupied register. A rejected write goes to the replay queue and a
-rejected read to the read park. Each records why it waits, and it becomes ready again as below.
+set in P, or a busy victim register, and for a new write also an older write of its line in the
+write park. The bank counts its own evictions in S3 and S4 together with the register's busy
+flag, so it does not send a victim to an occupied register. A rejected write goes to the write
+park and a rejected read to the read park. Each records why it waits, and it becomes ready again
+as below.
 
 .. list-table::
    :header-rows: 1
@@ -216,15 +227,14 @@ rejected read to the read park. Each records why it waits, and it becomes ready 
    * - No spare tracker
      - The bank's tracker spare is valid.
    * - No spare table entry
-     - The bank's table spare is valid. A parked read is also ready once a fill or an
-       invalidation has passed S2 of the bank since the rejection.
+     - The bank's table spare is valid, or a fill or an invalidation has passed S2 of the bank
+       since the rejection.
    * - Full secondary list, or all ways in P
-     - A fill has passed S2 of the bank since the rejection, and for a parked read also an
-       invalidation.
+     - A fill or an invalidation has passed S2 of the bank since the rejection.
    * - Busy victim register
      - At once.
-   * - A write of its line in the replay queue (writes only)
-     - At once, and it replays after the older writes of its line.
+   * - An older write of its line in the write park (new writes only)
+     - Every older write of its line has left the park.
 
 A snoop that cannot finish is rejected back to the snoop engine and keeps its queue entry. The
 reasons are a tracker that has its GO but not its fill, and a dirty table entry whose data has
@@ -232,52 +242,62 @@ not yet been written. The data-in flag is registered, so S2 sees it in the cycle
 register writes the table data RAM. A rejected snoop does not hold back RSP messages that arrive
 after it.
 
-Replay queue
-------------
+Parks
+-----
 
-The replay queue holds rejected writes with their data and strobes, four at most. An entry is
-ready once its reason has cleared and no older entry of its line is queued, and the oldest ready
-entry is replayed. The entry keeps its place while the write is in the pipeline. If S2 rejects it
-again, its reason is updated in place, and if S2 completes it, the entry is freed. The admission
-rule for new writes in S0 means that a rejected write always finds a place.
+Each bank has two parks of 128 places, one for reads and one for writes, built from one module
+(``chc_bank_park``). A park is a FIFO held in the RAM wrapper with a registered head. Every
+operation that S2 rejects, new or from the park, is pushed at the tail with its reason in the
+following cycle, through a register that keeps the S2 decision off the park's flags. Only the head
+is judged. It leaves for S0 once its reason has cleared, and a head that cannot leave is moved to
+the tail in the same cycle without a bank pass, so an operation whose reason has cleared reaches
+the head within as many cycles as there are operations in the park. The FIFO takes a push in the
+cycle of a pop even while it is full, so a full write park rotates as well. A full read park keeps
+its head in place instead.
 
-Read park
----------
+The read park has one place per read slot of the port, so a rejected read always finds a place.
+All 128 read slots are parked in this bank when it is full, so no read waits behind the head
+except other parked reads. The write park holds each write with its data and strobes, and the
+admission rule for new writes in S0 gives every rejected write a place. A master of single-beat
+writes therefore meets a full write park only once all 128 write-burst entries of the port wait in
+one bank. A full write park must keep rotating, because its head can wait for an older write of
+its line further back.
 
-The read park is a FIFO of 128 places per bank, one per read slot of the port, held in the RAM
-wrapper with a registered head. Every read that S2 rejects, new or replayed from the park, is
-pushed at the tail with its reason in the following cycle, through a register that keeps the S2
-decision off the park's flags. Only the head is judged. It leaves for S0 once its reason has
-cleared, and a head that cannot leave is moved to the tail in the same cycle without a bank pass,
-so a read whose reason has cleared reaches the head within as many cycles as there are reads in
-the park. A full park keeps its head in place instead, because the FIFO takes no push while it is
-full, even in the cycle of a pop. All 128 read slots are then parked in this bank, so no read
-waits behind the head except other parked reads. Every read inside a bank holds one of the port's read slots, so a rejected read always
-finds a place.
+An operation that waits for a table entry or for a fill sleeps, and a sleep flag is kept per place
+in flops. A fill or an invalidation (a snoop, a flush step or a failed fill writing a way to I) in
+S2 of the bank wakes every parked operation of that park in the following cycle, because either
+can make the line a hit or give it a way that needs no eviction. The wake is registered like the
+push, so an operation in S2 behind a rejected one still wakes it. An operation that waits for a
+table entry also leaves while the table spare is valid. One that waits for a tracker leaves only
+while the tracker spare is valid. The head's copies of its flags are registered.
 
-A read that waits for a table entry or for a fill sleeps, and a sleep flag is kept per place in
-flops. A fill or an invalidation (a snoop, a flush step or a failed fill writing a way to I) in S2
-of the bank wakes every parked read in the following cycle, because either can make the read's
-line a hit or give it a way that needs no eviction. The wake is registered like the push, so an
-operation in S2 behind a rejected read still wakes it. A read that waits for a table entry also
-leaves while the table spare is valid. A read that waits for a tracker leaves only while the
-tracker spare is valid. The head's copy of its sleep flag is registered.
-
-While four or more parked reads wait for trackers, the bank's read input signals no room, so new
-reads wait at the port as they did behind a full replay queue. Every tracker is busy then, and
-parked reads would otherwise hold the read slots that the port's miss stream needs.
+While four or more parked reads of a bank wait for trackers, the bank's read input signals no
+room, so new reads wait at the port, and the same holds for writes. Every tracker is busy then,
+and parked operations would otherwise hold the read slots and write-burst entries that the port's
+miss stream needs.
 
 Order on one line
 -----------------
 
 Writes to one line take effect in the order in which the bank took them, which is the order in
-which the port accepted their W beats. A new write waits in S0 while a write of its line is in the
-replay queue, S2 rejects a write whose line is queued there, and queued writes of one line replay
-oldest first. Reads are not ordered against writes of their line. The interface leaves the order
-of a read and a write to one line free unless B of the write was sent before the AR of the read
-was accepted, and a write that waits in the bank has not had its B. A read can therefore pass a
-waiting write of its line, and a parked read can return the bytes of a write that the bank took
-after it.
+which the port accepted their W beats. The write park keeps per place, in flops, the line and the
+number of older writes of that line in the park. S1 compares its line with every place and with
+the push of that cycle, and S2 rejects a new write for which the count is not zero and parks it
+with that count. A write that leaves the park and completes in S2 lowers the count of every write
+of its line in the park in the following cycle, and a parked write leaves only with a count of
+zero. A head whose count is not zero stays at the head, instead of moving to the tail, while a
+write of its line from the park is in S1 or S2 or is being counted off, because it can leave a
+few cycles later. The count is exact because two operations of one line share a set, so the same-set hold
+never lets them occupy S1 and S2 together, and a rejected write is at the park's push input in
+the cycle after its S2, where the compare sees it.
+
+Reads of one ID to one line take effect in the order of their ARs, because the port passes such a
+read to the banks only after the data of the earlier one has reached the port. Reads of different
+IDs to one line can pass each other inside a bank. Reads are not ordered against writes of their
+line. The interface leaves the order of a read and a write to one line free unless B of the write
+was sent before the AR of the read was accepted, and a write that waits in the bank has not had its
+B. A read can therefore pass a waiting write of its line, and a parked read can return the bytes of
+a write that the bank took after it.
 
 Response queue
 --------------
@@ -299,7 +319,7 @@ Allocation
 Trackers and table entries are allocated from central free pools. Each bank holds one spare of
 each, taken in S2 and replaced for the next cycle while the pool has a free entry, so a bank can
 allocate in consecutive cycles and S2 does not wait on an allocator. A bank without a spare rejects
-the operation, which waits in the replay queue or the read park until the spare is valid.
+the operation, which waits in its park until the spare is valid.
 
 
 Miss trackers and fills
@@ -513,6 +533,12 @@ bits per way at 256 sets and 40 bits at 16 sets, because the tag widens as ``Set
      - 4
      - 128 x 52, 1 x 1 of 128x64
      - 4
+   * - Write park
+     - 4
+     - 128 x 626, 1 x 10 of 128x64
+     - 40
+     - 128 x 626, 1 x 10 of 128x64
+     - 40
    * - Response queue data
      - 4
      - 8 x 512, flops
@@ -522,9 +548,9 @@ bits per way at 256 sets and 40 bits at 16 sets, because the tag widens as ``Set
    * - Total
      -
      -
-     - 1,124
+     - 1,164
      -
-     - 148
+     - 188
 
 The pseudo-LRU state (15 bits per set, 3,840 bits per bank at 256 sets) and the owner table
 (3,072 bits) stay in flops. Queue depths inside the port and the banks are set by those units,

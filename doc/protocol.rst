@@ -292,7 +292,7 @@ one response queue place, which drains into read slots and write-burst entries r
 and so does not wait on the cluster master. Trackers retire on fills, and table entries retire on
 WbAck or on the HBM write response, which the home and the HBM controller give without waiting on
 the device. Cluster operations wait on trackers and table entries but hold nothing that those
-need, because a rejected write waits in the replay queue and a rejected read in the read park,
+need, because a rejected write waits in the write park and a rejected read in the read park,
 outside the stages that fills and snoops use. REQ credits, which the home frees on receipt under rule 7, are never needed to answer
 a snoop or to finish a fill. Each wait therefore ends at the home or the HBM controller, neither
 of which waits on the device.
@@ -464,9 +464,9 @@ The model leaves out the items below.
 * The tag RAM and its bypass. S2 reads the tag row as the last decide stage left it, which the
   same-set hold and the tag bypass provide in the design.
 * Local lines, the HBM master, flush and init steps, and byte masks (a line is one byte).
-* The read park and the split of the bank input into reads and writes. A rejected read waits in
-  the replay queue as a write does, so the model keeps reads and writes of one line in order,
-  which the design no longer does.
+* The two parks, the split of the bank input into reads and writes, and the port's line order
+  stage. A rejected read or write waits in one replay queue, so the model keeps reads and writes
+  of one line in order, which the design does only for writes and for the reads of one ID.
 
 Runs with these limits alone did not end within five minutes, so the model was cut down further:
 
@@ -522,8 +522,8 @@ now stated where it belongs.
   their data is written to memory (rule 9).
 * A rejected snoop does not hold back RSP messages that arrive after it (microarchitecture
   specification, Rejection).
-* A replayed operation keeps its place in the replay queue until it completes (microarchitecture
-  specification, Replay queue).
+* A replayed operation keeps its place in the model's replay queue until it completes. A park of
+  the design gives up the place when the operation leaves and takes one again if S2 rejects it.
 * The data-in flag of a table entry is registered, so S2 sees it in the cycle after the victim
   register writes the table (microarchitecture specification, Rejection).
 

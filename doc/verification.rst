@@ -191,15 +191,55 @@ exactly 64 evictions and at least four accepted misses per bank waiting for an e
 a kept line per bank must then return its R within 64 cycles, and once the WbAcks are released
 every read must complete with the expected data and all 112 evictions must be acknowledged.
 
+Three top-level tests (suites ``top`` and ``top16``) check that write hits go on while write
+misses wait for table entries. Lines are made M first, then every way of 16 sets of bank 0
+(12 at ``Sets=16``), and with every WbAck withheld single-beat full-line write misses of IDs 0 to
+31 go to those sets. After 2,000 cycles without an eviction each test requires exactly 61
+evictions, one RdOwn for each, and more than four misses waiting for an entry. In
+``table_wait_write_hit_same_bank`` (70 misses) 12 lines held M in other sets of bank 0 are then
+written one at a time with IDs from 32, and in ``table_wait_write_hit_other_banks`` (76 misses)
+four lines held M in each of banks 1 to 3. ``table_full_write_miss_write_hits`` (76 misses) writes
+four M lines of every bank in the same cycle, and adds three more writes to a line whose miss
+waits, from another ID, that ID again and the first ID, with strobes that cover less of the line
+each time. Every hit must have its B within 64 cycles of being handed to the cluster master. Once
+the WbAcks are released every write must complete, and the host's read-back of every line must
+show the writes applied in the order in which their W beats were accepted.
+
+``read_order_one_id`` (suites ``top`` and ``top16``) checks that a later read of one ID returns a
+line as the earlier read of that ID saw it, or newer. With the table full of 61 evictions and 43
+read misses waiting, read A of ID 48 misses on a new line X of a dirty set and must still wait 100
+cycles later. The host then writes an M line of that set, so the instance answers SnpInv with RspI
+and frees a way, read B of ID 48 goes to X, and a write of ID 56 goes to X when the home answers
+the first request for X. The test repeats this in eleven trials that move the write by four cycles
+each, counts the trials in which A was still waiting when B was accepted and when the write had
+its B, and fails if there is none. In every trial, if A returned the write's data, B must return
+it too. Once the WbAcks are released every access must complete with the expected data.
+
+The bank tests ``write_park_*`` check the write park. ``write_park_hits`` parks write misses
+behind a table without spares and requires write hits to M and E lines of the bank within 16
+cycles each. ``write_park_order`` and ``write_park_leave`` stream writes of a few lines per set
+through a table with few entries and check that the writes of every line take effect in the order
+in which the bank took them, and ``write_park_leave`` counts the cycles in which a leave meets the
+kept head of its line, a probe of its line in S1, and a push meets a probe, fails if any of them is
+never reached, and fails if a leave meets a rotation of its line. ``write_park_full`` fills the
+park with 128 writes of one line so that its head waits behind an older write, and requires the
+park to drain once the table frees. ``write_park_wake_hits`` keeps 100 write misses asleep in the
+park while an invalidation wakes them every 60 cycles, and requires every read hit of the bank
+within 64 cycles.
+
+The unit runs ``port.random`` drive the port's line order stage with beats of few lines and IDs and
+random completions, and fail when a beat reaches the issue side while an earlier beat of its line
+and ID has not completed. With a stage that passes every beat straight on, they fail.
+
 The bank test ``park_full`` fills one bank's read park. Eight sets are made dirty, the table
 model offers no spare, and 128 read misses (one per read slot) go to those sets. The park must
 hold 128 reads on each of 200 cycles, and once the spare returns every slot must be answered
 exactly once with its line's data within 4,000 cycles.
 
-The bank test ``park_turn`` reaches the one pick in which the replay head and a woken park head
-can both go on the park's turn while a new read waits with its own turn due. Write misses wait in
-the replay queue for a tracker, reads of one line sleep in the park behind its fill, and hits wait
-in the input queue when the fill frees a tracker and wakes the park. The test counts the cycles of
+The bank test ``park_turn`` reaches the one pick in which the write park head and a woken read
+park head can both go on the read park's turn while a new read waits with its own turn due. Write
+misses wait in the write park for a tracker, reads of one line sleep in the read park behind its
+fill, and hits wait in the input queue when the fill frees a tracker and wakes the parks. The test counts the cycles of
 that case, fails if there is none, and requires the park head to be picked in each of them.
 
 
