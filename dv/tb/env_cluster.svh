@@ -3,16 +3,28 @@ class chc_env_cluster extends chc_cluster_api;
   chc_env env;
   int unsigned streams[Devices];
   chc_axi_txn bursts[$];
+  bit open_reads[string];
 
   function new(chc_env env);
     this.env = env;
   endfunction
 
+  // reads of one ID to one line are performed one after another, so reads of a line that are
+  // open together get distinct IDs, which lets them meet in one miss
   virtual task read_line(int inst, addr_t addr, output data_t data, output bit err);
-    chc_axi_txn t = env.line_txn(0, addr, axi_id_t'($urandom_range(AxiIds - 1)));
+    chc_axi_txn t;
+    axi_id_t id = axi_id_t'($urandom_range(AxiIds - 1));
+    string key = $sformatf("%0d %h %0d", inst, addr[AddrWidth-1:LineOffsetWidth], id);
+    for (int tries = 0; tries < AxiIds && open_reads.exists(key); tries++) begin
+      id  = axi_id_t'($urandom_range(AxiIds - 1));
+      key = $sformatf("%0d %h %0d", inst, addr[AddrWidth-1:LineOffsetWidth], id);
+    end
+    open_reads[key] = 1;
+    t = env.line_txn(0, addr, id);
     t.lenient = 1;
     env.agent[inst].submit(t);
     env.agent[inst].wait_done(t);
+    open_reads.delete(key);
     data = t.lost ? '0 : t.rdata[0];
     err  = t.lost || t.resp_seen[0] != RespOkay;
   endtask
@@ -27,10 +39,10 @@ class chc_env_cluster extends chc_cluster_api;
     err = t.lost || t.resp_seen[0] != RespOkay;
   endtask
 
-  virtual task read_burst(int inst, addr_t addr, int unsigned beats, axi_id_t id,
-                          output bit err);
-    chc_axi_txn t = env.burst_txn(0, {addr[AddrWidth-1:LineOffsetWidth], 6'b0}, beats - 1, 6,
-                                  BurstIncr, id);
+  virtual task read_burst(int inst, addr_t addr, int unsigned beats, axi_id_t id, output bit err);
+    chc_axi_txn t = env.burst_txn(
+        0, {addr[AddrWidth-1:LineOffsetWidth], 6'b0}, beats - 1, 6, BurstIncr, id
+    );
     env.agent[inst].submit(t);
     env.agent[inst].wait_done(t);
     err = t.lost;
