@@ -251,7 +251,9 @@ module chc_bank_park
     `CHC_ASSERT(HeadBehindAgrees, head_valid_o |-> (head_behind_q == (ahead_q[head_place_q] != '0)))
     `CHC_ASSERT(PlacesCounted, $countones(valid_q) == int'(count_o))
     `CHC_ASSERT(AheadInRange, head_valid_o |-> (ahead_q[head_place_q] < ParkCountWidth'(ParkDepth)))
-    `CHC_ASSERT(ProbeInRange, probe_count_o <= ParkCountWidth'(ParkDepth))
+    // the probe line is unknown while S0 idles in four-state runs
+    `CHC_ASSERT(ProbeInRange,
+                !$isunknown(probe_line_i) |-> (probe_count_o <= ParkCountWidth'(ParkDepth)))
     `CHC_COVER(HeadBehind, head_valid_o && head_behind_q)
     `CHC_COVER(LeaveMeetsRotation, rotate && fifo_leave_hit)
     `CHC_COVER(FullParkRotates, rotate && full)
