@@ -16,12 +16,13 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# floorplan. at 40% the global route overflowed by a few hundred tracks on M6 once the
-# ports drove their loads and the read parks added four macros
-export CORE_UTILIZATION ?= 35
+# floorplan. with the write parks' line compares at 35% and a density of 0.60 the global
+# route overflowed by 6,697 tracks and detailed route left 1,431 violations, so the core is
+# larger and placement spreads the cells further
+export CORE_UTILIZATION ?= 28
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY ?= 0.60
+export PLACE_DENSITY ?= 0.50
 
 # every signal pin of the register-file macros sits on M4 at one side edge,
 # 0.144 um apart, with the supply rails of the macro 0.048 to 0.096 um inside.
