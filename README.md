@@ -108,8 +108,8 @@ checking that the tools are installed.
 | `make equivalence` | equivalence of the `Sets=16` instance with the RTL, outside CI. Without `NETLIST` a netlist that keeps the seven units is checked unit by unit, and `NETLIST=FILE` checks a flat netlist (such as the layout's `6_final.v`) or a layout database whole |
 | `make gls` | the synthesized `Sets=16` netlist of `make pnr` in all four instances of the top-level testbench, from X, tests `hot_set` and `reset_one_instance`, with every control output checked known, outside CI |
 
-The last complete run of `.ci/run` on the CI machine, with the read park and before its push was
-registered, took 84 minutes (5,035 s), against an aim of half an hour. The machine's load is not
+The last complete run of `.ci/run` on the CI machine, before the write park, took 81 minutes
+(4,871 s), against an aim of half an hour. The machine's load is not
 known here. A run on a clean clone of the present RTL and tests, on an eight-core machine with one
 other simulation beside it, passed in 75 minutes (4,527 s).
 The test step starts the runs that took longest in an earlier run first, from
@@ -126,14 +126,15 @@ The features below run in `make test`.
 - AXI4 slave with INCR, WRAP and FIXED bursts of any size and length, byte strobes, zero-strobe
   beats completed without a bank access, exclusive accesses answered as normal accesses (OKAY or
   SLVERR, never EXOKAY), SLVERR for illegal bursts and for lines of a region that another instance
-  owns, per-ID R and B order, 128 read
+  owns, per-ID R and B order, reads of one ID to one line performed in AR order, 128 read
   slots and 128 write bursts in flight, and a read queue and a write queue per bank, so that a
   read never waits behind a write or behind a stalled bank.
 - Four banks with a five-stage tag pipeline, MESI plus P with a local bit per way, tree
   pseudo-LRU, the same-set hold, the tag and data bypasses, separate read and write input queues,
-  the replay queue for writes, a read park of 128 places that holds every rejected read until a
-  spare, a fill or an invalidation wakes it, the response queue with its reservations, and the init
-  walk after reset. Misses that wait for a table entry hold up no hit, fill or snoop.
+  a read park and a write park of 128 places each that hold every rejected read and every rejected
+  write with its data until a spare, a fill or an invalidation wakes it, with writes of one line
+  kept in order, the response queue with its reservations, and the init walk after reset. Misses
+  that wait for a table entry hold up no hit, fill or snoop.
 - 64 miss trackers shared by the banks, each with up to four secondary requests, RdShared and
   RdOwn with the upgrade rules, and a 64-line fill buffer.
 - A 64-entry ordering table that holds every victim with its data until WbAck or the HBM write
@@ -195,12 +196,14 @@ through scripted device links, so that it can send messages that no state expect
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
 | read hits, random addresses, warm cache | 0.9 lines per cycle | 0.999 | `make test`, run `top.read_hit_rate.1` |
-| streaming read misses, every victim dirty, 120-cycle round trip | 0.45 lines per cycle | 0.482 | `make test`, run `top.stream_miss_read.1` |
-| streaming write misses, same conditions | 0.45 lines per cycle | 0.482 | `make test`, run `top.stream_miss_write.1` |
+| streaming read misses, every victim dirty, 120-cycle round trip | 0.45 lines per cycle | 0.481 | `make test`, run `top.stream_miss_read.1` |
+| streaming write misses, same conditions | 0.45 lines per cycle | 0.481 | `make test`, run `top.stream_miss_write.1` |
 | snoop without conflict, SNP in to SRSP out | 12 cycles | 8 | `make test`, runs `top.snoop_latency.1` and `.2` |
-| race rate in hot-set runs, misses and snoops meeting a pending writeback | one per 500 cycles per instance | one per 48.6 to 94.4 cycles | `make test`, runs `top.hot_set.*` and `top16.hot_set.*` |
-| read hits of all four banks while misses of bank 0 fill the table and WbAck is withheld | hits go on (test bound 64 cycles from the AR) | 12 of 12 within 30 cycles, with read misses and with write misses waiting | `make test`, runs `top.table_full_hits.1` and `top.table_full_write_hits.1`, and their `top16` twins |
-| read hits of all four banks while misses of every bank fill the table (at least four waiting per bank) and WbAck is withheld | hits go on (test bound 64 cycles from the AR) | 4 of 4 within 20 cycles | `make test`, run `top.table_full_spread_hits.1` and its `top16` twin |
+| race rate in hot-set runs, misses and snoops meeting a pending writeback | one per 500 cycles per instance | one per 54.1 to 91.0 cycles | `make test`, runs `top.hot_set.*` and `top16.hot_set.*` |
+| read hits of all four banks while misses of bank 0 fill the table and WbAck is withheld | hits go on (test bound 64 cycles from the AR) | 12 of 12 within 31 cycles, with read misses and with write misses waiting | `make test`, runs `top.table_full_hits.1` and `top.table_full_write_hits.1`, and their `top16` twins |
+| read hits of all four banks while misses of every bank fill the table (at least four waiting per bank) and WbAck is withheld | hits go on (test bound 64 cycles from the AR) | 4 of 4 within 21 cycles | `make test`, run `top.table_full_spread_hits.1` and its `top16` twin |
+| write hits while write misses of bank 0 fill the table and WbAck is withheld: lines held M in bank 0 (9 misses waiting), in banks 1 to 3 (15 waiting), and in all four banks at once (18 waiting) | hits go on (test bound 64 cycles from handing the write to the master to its B) | 12 of 12, 12 of 12 and 16 of 16, longest 17, 17 and 32 cycles, at both set counts | `make test`, runs `top.table_wait_write_hit_same_bank.1`, `top.table_wait_write_hit_other_banks.1` and `top.table_full_write_miss_write_hits.1`, and their `top16` twins |
+| a later read of one ID to a line against an earlier one that waits for a table entry, with a write of another ID between them | the later read returns the line as the earlier one did or newer | in order in every trial, the case reached in 4 of 11 trials (3 of 11 at 16 sets) | `make test`, run `top.read_order_one_id.1` and its `top16` twin |
 | line coverage of `rtl/`, four exclusions | 90% | 100.0% (1,999 of 1,999), 99.6% without exclusions | `make coverage` |
 | branch coverage of `rtl/`, four exclusions | 90% | 99.7% (682 of 684), 99.1% without exclusions | `make coverage` |
 | proofs of trackers and table at eight entries | every proof passes | 19 of 19 tasks pass (k-induction), 213 s with eight jobs | `make formal` |
@@ -208,32 +211,33 @@ through scripted device links, so that it can send messages that no state expect
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
-| worst slack, register to register, written netlist before buffering, slow corner | met at 333 MHz (3.0 ns) | +9.9 ps, no failing endpoint | `make synth` |
-| worst slack, register to register, synthesis estimate after repair | met at 333 MHz (3.0 ns) | +21.0 ps | `make synth` |
-| worst slack, input to register, written netlist and estimate | met at 333 MHz | +371.3 ps and +199.9 ps | `make synth` |
-| area, cells, registers | none given | 411,886 um2, 711,398 cells, 155,850 registers | `make synth` |
-| macros | none given | 1,108 of 128x64 and 16 of 64x64 | `make synth` |
-| layout at `Sets=16`, setup slack after extraction, WC and BC | no negative slack at 333 MHz | +434.5 ps (WC), +1190.5 ps (BC), no failing endpoint | `make pnr PNR_STAGE=finish` |
-| layout at `Sets=16`, hold slack after extraction, WC and BC | no negative slack | +24.7 ps (WC), +4.8 ps (BC), no failing endpoint | `make pnr PNR_STAGE=finish` |
-| layout at `Sets=16`, routing | every net routed, no router DRC violation | 0 unrouted nets, 0 violations, GDS written (global route overflow of 229 tracks, cleared by detailed route) | `make pnr PNR_STAGE=finish` |
-| layout at `Sets=16`, size | none given | 709,781 cells without fill and tap cells, 148 macros placed, die 592.0 x 592.0 um at 35% utilization | `make pnr PNR_STAGE=finish` |
-| layout netlist against the RTL | equivalent | equivalent, 709,781 cells, 21,737 compare points, the 148 macros compared at their pins, 930 s | `make equivalence NETLIST=build/pnr/flow/results/asap7/chc_dcc_16/base/6_final.v` |
+| worst slack, register to register, written netlist before buffering, slow corner | met at 333 MHz (3.0 ns) | +33.8 ps, no failing endpoint | `make synth` |
+| worst slack, register to register, synthesis estimate after repair | met at 333 MHz (3.0 ns) | +57.9 ps | `make synth` |
+| worst slack, input to register, written netlist and estimate | met at 333 MHz | +273.0 ps and +324.0 ps | `make synth` |
+| area, cells, registers | none given | 447,150 um2, 892,625 cells, 183,017 registers | `make synth` |
+| macros | none given | 1,148 of 128x64 and 16 of 64x64 | `make synth` |
+| layout at `Sets=16`, setup slack after extraction, WC and BC | no negative slack at 333 MHz | +394.6 ps (WC), +1130.5 ps (BC), no failing endpoint | `make pnr PNR_STAGE=finish` |
+| layout at `Sets=16`, hold slack after extraction, WC and BC | no negative slack | +26.1 ps (WC), +4.3 ps (BC), no failing endpoint | `make pnr PNR_STAGE=finish` |
+| layout at `Sets=16`, routing | every net routed, no router DRC violation | 0 unrouted nets, 0 violations, GDS written (global route overflow of 542 tracks, cleared by detailed route) | `make pnr PNR_STAGE=finish` |
+| layout at `Sets=16`, size | none given | 930,357 cells without fill and tap cells, 188 macros placed, die 751.7 x 751.7 um at 28% utilization and a placement density of 0.50 | `make pnr PNR_STAGE=finish` |
+| layout netlist against the RTL | equivalent | not proved: the check of the 930,357-cell netlist ended without an answer after 1,790 s, having related no registers within its budget (peak 7.7 GB) | `make equivalence NETLIST=build/pnr/flow/results/asap7/chc_dcc_16/base/6_final.v` |
 | synthesized `Sets=16` netlist against the RTL, unit by unit | equivalent | 11 of 11 checks equivalent (seven units, the four banks each checked, and the top) | `make equivalence` |
-| synthesized `Sets=16` netlist in four-state simulation from X | one top-level test passes, every control output known after reset | `hot_set` (12,701 cycles) and `reset_one_instance` (6,217 cycles) pass on seed 1, and all 20 control outputs of each instance are known in every cycle from the first edge in reset | `make gls` |
+| synthesized `Sets=16` netlist in four-state simulation from X | one top-level test passes, every control output known after reset | `hot_set` (12,934 cycles) and `reset_one_instance` (5,806 cycles) pass on seed 1, and all 20 control outputs of each instance are known in every cycle from the first edge in reset | `make gls` |
 
-The synthesis, layout, layout equivalence and gate-level figures above are those of the present
-RTL and constraints. The synthesis at `Sets=16` that feeds the layout keeps +8.1 ps by the
-estimate and -49.1 ps in its written netlist before repair, on a path of the tag bypass into
-`s2_lookup_q`, which the layout's repair closes. The unit-by-unit equivalence of the synthesized
-netlist was measured before the home snoop tag widened from 8 to 9 bits and before the read park,
-and was not run again.
+The synthesis, layout, layout equivalence and gate-level figures above are those of the present RTL
+and constraints (the layout run took commit f8235c8, whose RTL, constraints and layout settings are
+those of the present tree). The synthesis at `Sets=16` that feeds the layout keeps +22.2 ps by the
+estimate and +3.2 ps in its written netlist before repair. No ECO or metal-change script is part of
+the layout, which is one run of the flow from the synthesized netlist. The unit-by-unit equivalence
+of the synthesized netlist was measured before the home snoop tag widened from 8 to 9 bits and
+before the two parks and the port's line order stage, and was not run again.
 
 Home agent:
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
-| four instances streaming reads at once through `chc_home`, every victim dirty, 120-cycle unloaded round trip | 0.45 lines per cycle per instance | 0.459 (device 0; the others 0.461 to 0.464). REQ to GO 125.6 cycles loaded against 120.0 unloaded, memory read data to GO 4.1 against 3.0 | `make test`, run `home.stream_read.1` |
-| the same with write misses | 0.45 lines per cycle per instance | 0.441 (device 0; the others 0.466 to 0.467), missed on the second attempt; 0.463 before the intake's read precedence. REQ to GO 125.3 cycles loaded against 120.0 unloaded | `make test`, run `home.stream_write.1` |
+| four instances streaming reads at once through `chc_home`, every victim dirty, 120-cycle unloaded round trip | 0.45 lines per cycle per instance | 0.445 (device 0; the others 0.464 to 0.467), missed; 0.459 on device 0 before the device's write park and line order stage. REQ to GO 125.4 cycles loaded against 120.0 unloaded, memory read data to GO 4.1 against 3.0 | `make test`, run `home.stream_read.1` |
+| the same with write misses | 0.45 lines per cycle per instance | 0.451 (device 2; the others 0.464 to 0.468); 0.441 on device 0 before the device's write park and line order stage. REQ to GO 125.4 cycles loaded against 120.0 unloaded | `make test`, run `home.stream_write.1` |
 | full-size `chc_home` (2,048 filter sets), worst slack at the slow corner, every input driven by BUFx2 and every output loaded with 4 fF | met at 333 MHz (3.0 ns) | +29.1 ps register to register by the estimate after repair, +247.9 ps in the written netlist before repair, input to register +687.8 and +818.4 ps, register to output +1146.4 and +1576.8 ps, no failing endpoint; 1,066,313 cells, 169,504 registers, 576 macros of 128x64, 72 of 64x64 and 25 of 32x46 | `make synth` (its `chc_home` half, `make synth-home`) |
 | back-invalidations in hot-set runs at 16 filter sets | one per 500 cycles per slice | one per 36.3 to 263.7 cycles per slice | `make test`, runs `home.hot_set.*` |
 | chained waiters in the same runs | one per 500 cycles per slice | one per 41.7 to 239.9 cycles per slice | `make test`, runs `home.hot_set.*` |
@@ -243,8 +247,8 @@ Home agent:
 The synthesis tool spends spare time on area, so the written netlist's slack before repair moves
 by tens of picoseconds with small changes of the RTL. The ports are timed against a virtual clock
 with the latency of the clock tree, as `syn/chc_dcc.sdc` explains, and every input is driven by
-BUFx2 and every output loaded with 4 fF at both corners. The layout run above took 32
-minutes on eight cores shared with other work, with a peak of 9.4 GB.
+BUFx2 and every output loaded with 4 fF at both corners. The layout run above took 16
+minutes after its synthesis on eight cores shared with other work, with a peak of 12.3 GB.
 
 `make model` checks the protocol model (two instances and either the behavioral home with its
 caching host agent or the filter home with back-invalidation and the host port) in 1,850,204
@@ -266,15 +270,18 @@ first.
   passed once in this session (100,210 cycles, 6,026 s on the loaded machine), on a tree taken
   while the answer lanes were being built, not on the final RTL. The same test at 16 filter sets
   (`home.reset_device.2`) runs in CI.
-- `home.stream_write.1` misses the home's streaming target on the second attempt: device 0
-  reaches 0.441 lines per cycle against 0.45, the others 0.466 to 0.467. With the answer lanes
-  alone every device reached 0.463, and the read stream (`home.stream_read.1`) reaches 0.459 on
-  device 0 with the present banks. The loss came with the intake's precedence of reads over
-  evictions: device 0's REQ waits 8.3 cycles to reach the head of its link list
-  against 5.0 to 5.5 for the others, because a device's messages to one slice leave its list in
-  arrival order, so a read of another device that passes device 0's eviction also holds back the
-  reads queued behind that eviction. Precedence over evictions of other devices only, or a
-  shorter bound, is not tried yet.
+- `home.stream_read.1` misses the home's streaming target: device 0 reaches 0.445 lines per
+  cycle against 0.45, the others 0.464 to 0.467. Before the device's write park and line order
+  stage it reached 0.459, while the write stream (`home.stream_write.1`) missed at 0.441 on
+  device 0 and now reaches 0.451 on its slowest device. The two runs trade places with small
+  changes of the device's timing, because device 0 is the one held back. With the answer lanes
+  alone every device reached 0.463. The loss came with the intake's precedence of reads over
+  evictions: in the last measurement device 0's REQ waited 8.3 cycles to reach the head of its
+  link list against 5.0 to 5.5 for the others, because a device's messages to one slice leave its
+  list in arrival order, so a read of another device that passes device 0's eviction also holds
+  back the reads queued behind that eviction. That wait was not measured again on the present
+  device. Precedence over evictions of other devices only, or a shorter bound, is not tried
+  yet.
 - `make coverage`, `make formal`, `make pnr`, `make equivalence` and `make gls` do not cover the
   home agent yet. `make synth` times it at full size.
 - The link and host port shares of `mutants/home_table.tsv` are not yet in CI: their run over the
@@ -310,15 +317,16 @@ first.
   its device's link falls. The top-level device resets reach that case by chance (seed 2 of
   `home.reset_device.2`).
 
-- Write beats of one bank that wait for a tracker or a table entry are held in that bank, four in
-  the replay queue and seven more in the bank's and the port's write queues. The next write beat
-  of that bank then holds the W channel, so writes of the other banks wait too, while reads go on.
-  W beats carry no ID and are taken in order, so the bound stays, and the interface states it.
-- A tracker or table spare refilled for a parked read can be taken first by a new operation that
-  is already in S1 or S2 (review finding DR-23). Nothing bounds how often that repeats, and no
-  test measures the wait of a parked read under a stream of misses.
-- The pipeline model keeps one replay queue for reads and writes. The read park and the split of
-  the bank input are not model-checked.
+- A tracker or table spare refilled for a parked read or write can be taken first by a new
+  operation that is already in S1 or S2 (review finding DR-23). Nothing bounds how often that
+  repeats, and no test measures the wait of a parked operation under a stream of misses.
+- The pipeline model keeps one replay queue for reads and writes. The two parks, the write park's
+  count of older writes of a line, the split of the bank input and the port's line order stage are
+  not model-checked.
+- Beats of one narrow, WRAP or FIXED read burst that fall on one line now reach the banks one at a
+  time, each after the data of the one before, because they share an ID and a line. Reading the
+  stages gives about 12 cycles per beat on a hit, so a 16-beat narrow burst in one line takes
+  about 190 cycles instead of about 16. No test measures it.
 - The device's own synthesis check reads only its macro counts, not its slack.
 - The pins of the 128x64 register file route clean only at some horizontal offsets from the track
   grid. `syn/pnr/macro_snap.tcl` moves those macros onto offsets found by routing one macro alone,
@@ -326,13 +334,19 @@ first.
 - The ports are timed against one latency of the virtual clock (600 ps, the tree at WC) at both
   corners. Input hold at BC is therefore checked about 260 ps optimistically and rests on the
   100 ps input minimum. The 600 ps and 340 ps tree figures come from an earlier routed layout.
-  On the present one the flow's skew report gives 658 ps and 577 ps at WC for its worst pair of
+  On the present one the flow's skew report gives 657 ps and 561 ps at WC for its worst pair of
   registers, so the WC tree is no longer 600 ps everywhere, and the spread of the tree at either
   corner and its BC latency were not read off.
-- The hold margin at BC after extraction is 4.8 ps. The repair keeps 10 ps after global route, and
+- The hold margin at BC after extraction is 4.3 ps. The repair keeps 10 ps after global route, and
   the flow repairs nothing after detailed route.
 - No DRC or LVS deck beyond the router's own check has been run on the GDS, because the platform
   has none.
+- The equivalence check of the present layout's netlist (`make equivalence NETLIST=...6_final.v`)
+  ended without an answer: within its 1,800 s budget it related no registers of the 930,357-cell
+  netlist to the RTL, where the 709,781-cell layout before the write parks was proved in 930 s.
+  The tool's own advice is to name the reset, which the job does not do yet. So the layout of
+  the present RTL is not shown equivalent to it. The gate-level runs of the synthesized netlist
+  pass.
 - `make equivalence` without `NETLIST` proves the netlist that keeps the units, not the flat netlist
   sent to layout. The flat synthesized netlist ended with no answer after 25 minutes while the
   machine was short of memory. The layout netlist is proved whole, which needs 25 to 30 minutes
@@ -348,7 +362,7 @@ first.
   that the interface leaves free, and eqy finds it not equivalent, so it cannot be proved either.
 - The pipeline model is cut down to finish within five minutes: one cluster operation in the bank
   at a time, one snoop per run (SnpInv or SnpData), and GrantS only to a RdShared that a write has
-  joined. Two cluster operations on one line in the pipeline, a full replay queue and the
+  joined. Two cluster operations on one line in the pipeline, a full park and the
   victim-register check against evictions in S3 and S4 are not model-checked.
 - `make formal` takes as given that a victim line never has a tracker (a rule of the banks), does
   not prove that the home answers every request, follows only bits 0 and 511 of line data, and its
