@@ -71,7 +71,7 @@ EQC_OPTIONS = --dir $(1) --top $(SYNTH_TOP) --sdc $(SYNTH_SDC) $(addprefix --lib
 
 # $(2) names the check, $(3) is its netlist below $(1)
 EQC_RUN_FLAT = python3 tools/equivalence.py $(EQC_OPTIONS) --name $(2) --netlist $(3) \
-  --ref in/ref.v --stages in/stages
+  --ref in/ref.v --stages in/stages --reset rst_ni=0
 
 # each unit against its RTL, then the top with the units as black boxes
 EQC_RUN_UNITS = python3 tools/equivalence.py $(EQC_OPTIONS) --name units --netlist in/chc_dcc.v \

@@ -146,6 +146,11 @@ def run_job(args, folder, name, golden, candidate, tops, boxes, x_rule, hints):
     ]
     if hints:
         lines.append(f"hints: {quoted([below(folder, hints)])}")
+    if args.reset:
+        resets = ", ".join(f"{name}: {value}" for name, value in
+                           (item.split("=", 1) for item in args.reset))
+        lines.append(f"reset: {{{resets}}}")
+        lines.append(f"reset_cycles: {args.reset_cycles}")
     if args.budget_rss:
         lines.append(f"budget_rss_gb: {args.budget_rss}")
     if args.ignore:
@@ -309,6 +314,10 @@ def main():
     flat = parser.add_argument_group("a flat netlist against a written reference")
     flat.add_argument("--ref")
     flat.add_argument("--stages")
+    flat.add_argument("--reset", action="append", default=[],
+                      help="NAME=VALUE, an input that resets the design while it holds VALUE")
+    flat.add_argument("--reset-cycles", type=int, default=2,
+                      help="clock ticks for which a named reset is held")
     units = parser.add_argument_group("a netlist that keeps its units, unit by unit")
     units.add_argument("--unit", action="append", default=[])
     units.add_argument("--parameter", action="append", default=[])
