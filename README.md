@@ -110,8 +110,8 @@ checking that the tools are installed.
 
 The last complete run of `.ci/run` on the CI machine, before the write park, took 81 minutes
 (4,871 s), against an aim of half an hour. The machine's load is not
-known here. A run on a clean clone of the present RTL and tests, on an eight-core machine with one
-other simulation beside it, passed in 75 minutes (4,527 s).
+known here. A run on a clean clone of the present RTL and tests, on an eight-core machine with the
+layout's equivalence check beside it, passed in 38 minutes (2,286 s).
 The test step starts the runs that took longest in an earlier run first, from
 `dv/run_times.txt`, which `dv/run_tests.py` writes into the build folder as `times.txt` after
 each list run. The tools behind each
@@ -204,9 +204,9 @@ through scripted device links, so that it can send messages that no state expect
 | read hits of all four banks while misses of every bank fill the table (at least four waiting per bank) and WbAck is withheld | hits go on (test bound 64 cycles from the AR) | 4 of 4 within 21 cycles | `make test`, run `top.table_full_spread_hits.1` and its `top16` twin |
 | write hits while write misses of bank 0 fill the table and WbAck is withheld: lines held M in bank 0 (9 misses waiting), in banks 1 to 3 (15 waiting), and in all four banks at once (18 waiting) | hits go on (test bound 64 cycles from handing the write to the master to its B) | 12 of 12, 12 of 12 and 16 of 16, longest 17, 17 and 32 cycles, at both set counts | `make test`, runs `top.table_wait_write_hit_same_bank.1`, `top.table_wait_write_hit_other_banks.1` and `top.table_full_write_miss_write_hits.1`, and their `top16` twins |
 | a later read of one ID to a line against an earlier one that waits for a table entry, with a write of another ID between them | the later read returns the line as the earlier one did or newer | in order in every trial, the case reached in 4 of 11 trials (3 of 11 at 16 sets) | `make test`, run `top.read_order_one_id.1` and its `top16` twin |
-| line coverage of `rtl/`, four exclusions | 90% | 100.0% (1,999 of 1,999), 99.6% without exclusions | `make coverage` |
-| branch coverage of `rtl/`, four exclusions | 90% | 99.7% (682 of 684), 99.1% without exclusions | `make coverage` |
-| proofs of trackers and table at eight entries | every proof passes | 19 of 19 tasks pass (k-induction), 213 s with eight jobs | `make formal` |
+| line coverage of `rtl/`, four exclusions | 90% | 100.0% (2,027 of 2,027) | `make coverage` |
+| branch coverage of `rtl/`, four exclusions | 90% | 99.7% (704 of 706) | `make coverage` |
+| proofs of trackers and table at eight entries | every proof passes | 19 of 19 tasks pass (k-induction), 169 s with eight jobs | `make formal` |
 | mutants | every row killed, at most two waived | 29 killed, 1 waived (M22) | `make mutants` |
 
 | figure | target | measured | measured by |
@@ -220,7 +220,7 @@ through scripted device links, so that it can send messages that no state expect
 | layout at `Sets=16`, hold slack after extraction, WC and BC | no negative slack | +26.1 ps (WC), +4.3 ps (BC), no failing endpoint | `make pnr PNR_STAGE=finish` |
 | layout at `Sets=16`, routing | every net routed, no router DRC violation | 0 unrouted nets, 0 violations, GDS written (global route overflow of 542 tracks, cleared by detailed route) | `make pnr PNR_STAGE=finish` |
 | layout at `Sets=16`, size | none given | 930,357 cells without fill and tap cells, 188 macros placed, die 751.7 x 751.7 um at 28% utilization and a placement density of 0.50 | `make pnr PNR_STAGE=finish` |
-| layout netlist against the RTL | equivalent | not proved: the check of the 930,357-cell netlist ended without an answer after 1,790 s, having related no registers within its budget (peak 7.7 GB) | `make equivalence NETLIST=build/pnr/flow/results/asap7/chc_dcc_16/base/6_final.v` |
+| layout netlist against the RTL | equivalent | not proved in two attempts: the check of the 930,357-cell netlist ended without an answer, first with no registers related after 1,790 s, then, with the reset named, with one compare point undecided after 2,383 s (peak 7.8 GB) | `make equivalence NETLIST=build/pnr/flow/results/asap7/chc_dcc_16/base/6_final.v` |
 | synthesized `Sets=16` netlist against the RTL, unit by unit | equivalent | 11 of 11 checks equivalent (seven units, the four banks each checked, and the top) | `make equivalence` |
 | synthesized `Sets=16` netlist in four-state simulation from X | one top-level test passes, every control output known after reset | `hot_set` (12,934 cycles) and `reset_one_instance` (5,806 cycles) pass on seed 1, and all 20 control outputs of each instance are known in every cycle from the first edge in reset | `make gls` |
 
@@ -342,11 +342,12 @@ first.
 - No DRC or LVS deck beyond the router's own check has been run on the GDS, because the platform
   has none.
 - The equivalence check of the present layout's netlist (`make equivalence NETLIST=...6_final.v`)
-  ended without an answer: within its 1,800 s budget it related no registers of the 930,357-cell
+  ended without an answer in two attempts, so the layout of the present RTL is not shown
+  equivalent to it. Within a 1,800 s budget the first related no registers of the 930,357-cell
   netlist to the RTL, where the 709,781-cell layout before the write parks was proved in 930 s.
-  The tool's own advice is to name the reset, which the job does not do yet. So the layout of
-  the present RTL is not shown equivalent to it. The gate-level runs of the synthesized netlist
-  pass.
+  The second, with the reset named as the check now does (`rst_ni` low for two ticks) and a
+  2,400 s budget (`EQC_BUDGET=2400`), left one compare point undecided when its budget ran out.
+  A longer budget was not tried. The gate-level runs of the synthesized netlist pass.
 - `make equivalence` without `NETLIST` proves the netlist that keeps the units, not the flat netlist
   sent to layout. The flat synthesized netlist ended with no answer after 25 minutes while the
   machine was short of memory. The layout netlist is proved whole, which needs 25 to 30 minutes
