@@ -220,7 +220,7 @@ through scripted device links, so that it can send messages that no state expect
 | layout at `Sets=16`, hold slack after extraction, WC and BC | no negative slack | +26.1 ps (WC), +4.3 ps (BC), no failing endpoint | `make pnr PNR_STAGE=finish` |
 | layout at `Sets=16`, routing | every net routed, no router DRC violation | 0 unrouted nets, 0 violations, GDS written (global route overflow of 542 tracks, cleared by detailed route) | `make pnr PNR_STAGE=finish` |
 | layout at `Sets=16`, size | none given | 930,357 cells without fill and tap cells, 188 macros placed, die 751.7 x 751.7 um at 28% utilization and a placement density of 0.50 | `make pnr PNR_STAGE=finish` |
-| layout netlist against the RTL | equivalent | not proved in two attempts: the check of the 930,357-cell netlist ended without an answer, first with no registers related after 1,790 s, then, with the reset named, with one compare point undecided after 2,383 s (peak 7.8 GB) | `make equivalence NETLIST=build/pnr/flow/results/asap7/chc_dcc_16/base/6_final.v` |
+| layout netlist against the RTL | equivalent | not proved in three attempts: the check of the 930,357-cell netlist ended without an answer, first with no registers related after 1,790 s, then, with the reset named, twice with the same compare point undecided (after 2,383 s and 1,421 s, peak 7.9 GB) | `make equivalence NETLIST=build/pnr/flow/results/asap7/chc_dcc_16/base/6_final.v` |
 | synthesized `Sets=16` netlist against the RTL, unit by unit | equivalent | 11 of 11 checks equivalent (seven units, the four banks each checked, and the top) | `make equivalence` |
 | synthesized `Sets=16` netlist in four-state simulation from X | one top-level test passes, every control output known after reset | `hot_set` (12,934 cycles) and `reset_one_instance` (5,806 cycles) pass on seed 1, and all 20 control outputs of each instance are known in every cycle from the first edge in reset | `make gls` |
 
@@ -346,8 +346,10 @@ first.
   equivalent to it. Within a 1,800 s budget the first related no registers of the 930,357-cell
   netlist to the RTL, where the 709,781-cell layout before the write parks was proved in 930 s.
   The second, with the reset named as the check now does (`rst_ni` low for two ticks) and a
-  2,400 s budget (`EQC_BUDGET=2400`), left one compare point undecided when its budget ran out.
-  A longer budget was not tried. The gate-level runs of the synthesized netlist pass.
+  2,400 s budget (`EQC_BUDGET=2400`), left one compare point undecided when its budget ran out,
+  and a third with `EQC_BUDGET=2900` and eight threads stopped after 1,421 s on the same point.
+  Whether that point hides a real difference is not known. The gate-level runs of the
+  synthesized netlist pass.
 - `make equivalence` without `NETLIST` proves the netlist that keeps the units, not the flat netlist
   sent to layout. The flat synthesized netlist ended with no answer after 25 minutes while the
   machine was short of memory. The layout netlist is proved whole, which needs 25 to 30 minutes
