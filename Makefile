@@ -183,30 +183,67 @@ coverage:
 	  --exclusions dv/coverage_exclusions.txt --missed $(BUILD)/coverage/missed.txt || status=1; \
 	exit $$status
 
-# layout of the Sets=16 instance under the stock flow, run outside CI
-PNR_CONFIG := syn/pnr/config.mk
+# layouts under the stock flow, run outside CI: the device at Sets=16 (64 KiB per instance) and
+# the home agent at 64 filter sets, each from its own config and SDC. Each is synthesized at its
+# layout size, laid out to the end, and failed by syn/pnr/check_layout.py on any missing report or
+# unmet figure. Both are run, whatever the first one gives
+PNR_STAGE ?= finish
+PNR_DIR = $(abspath $(BUILD))/pnr/$(SYNTH_TOP)
+PNR_CONFIG := syn/pnr/chc_dcc.mk
 PNR_NICKNAME := chc_dcc_16
 PNR_MACROS := fakeregfile_128x64=116 fakeregfile_64x64=16 fakeregfile_32x46=56
-PNR_STAGE ?= grt
-PNR_DIR = $(abspath $(BUILD))/pnr
+HOME_PNR_MACROS := fakeregfile_64x64=112 fakeregfile_32x46=25
 
-$(BUILD)/pnr/synth/chc_dcc.v: SYNTH_PARAMS := Sets=16
-$(BUILD)/pnr/synth/chc_dcc.v: SYNTH_MACROS := $(PNR_MACROS)
-$(BUILD)/pnr/synth/chc_dcc.v: $(RTL_FILES) $(SYNTH_SDC) | $(BUILD)
-	@mkdir -p $(BUILD)/pnr/synth
-	@$(call SYNTH_RUN,$(BUILD)/pnr/synth) > $(BUILD)/pnr/synth/synth.log 2>&1 || \
-	  { tail -40 $(BUILD)/pnr/synth/synth.log; echo "pnr: synthesis failed"; exit 1; }
-	@$(call SYNTH_CHECK,$(BUILD)/pnr/synth)
+DCC_PNR_NETLIST := $(BUILD)/pnr/chc_dcc/synth/chc_dcc.v
+HOME_PNR_NETLIST := $(BUILD)/pnr/chc_home/synth/chc_home.v
 
-.PHONY: pnr
-# the reports are read even when the flow stops, so that make prints the figures it reached
-pnr: $(BUILD)/pnr/synth/chc_dcc.v
+$(DCC_PNR_NETLIST): SYNTH_PARAMS := Sets=16
+$(DCC_PNR_NETLIST): SYNTH_MACROS := $(PNR_MACROS)
+$(DCC_PNR_NETLIST): $(RTL_FILES) $(SYNTH_SDC)
+
+$(HOME_PNR_NETLIST): SYNTH_TOP := chc_home
+$(HOME_PNR_NETLIST): SYNTH_FILES = $(HOME_FILES)
+$(HOME_PNR_NETLIST): SYNTH_SDC := $(HOME_SYNTH_SDC)
+$(HOME_PNR_NETLIST): SYNTH_PARAMS := SfSets=64
+$(HOME_PNR_NETLIST): SYNTH_MACROS := $(HOME_PNR_MACROS)
+$(HOME_PNR_NETLIST): $(HOME_FILES) $(HOME_SYNTH_SDC)
+
+$(DCC_PNR_NETLIST) $(HOME_PNR_NETLIST): | $(BUILD)
+	@mkdir -p $(@D)
+	@$(call SYNTH_RUN,$(@D)) > $(@D)/synth.log 2>&1 || \
+	  { tail -40 $(@D)/synth.log; echo "pnr: $(SYNTH_TOP): synthesis failed"; exit 1; }
+	@$(call SYNTH_CHECK,$(@D))
+
+.PHONY: pnr pnr-dcc pnr-home
+pnr:
 	@status=0; \
-	$(call PNR_RUN,$(PNR_DIR)/flow,$(abspath $<),$(PNR_STAGE)) > $(BUILD)/pnr/flow.log 2>&1 || \
-	  { tail -20 $(BUILD)/pnr/flow.log; echo "pnr: the flow stopped before $(PNR_STAGE)"; status=1; }; \
-	python3 syn/pnr/check_layout.py --flow $(PNR_DIR)/flow --design asap7/$(PNR_NICKNAME)/base \
-	  --stage $(PNR_STAGE) || status=1; \
+	$(MAKE) --no-print-directory pnr-dcc || status=1; \
+	$(MAKE) --no-print-directory pnr-home || status=1; \
+	if [ $$status = 0 ]; then echo "pnr: passed, chc_dcc and chc_home"; \
+	else echo "pnr: FAILED, see the lines above"; fi; \
 	exit $$status
+
+pnr-home: SYNTH_TOP := chc_home
+pnr-home: SYNTH_SDC := $(HOME_SYNTH_SDC)
+pnr-home: PNR_CONFIG := syn/pnr/chc_home.mk
+pnr-home: PNR_NICKNAME := chc_home_64
+
+# the reports are read even when the flow stops, so that make prints the figures it reached
+pnr-dcc: $(DCC_PNR_NETLIST)
+	@$(PNR_LAYOUT)
+pnr-home: $(HOME_PNR_NETLIST)
+	@$(PNR_LAYOUT)
+
+define PNR_LAYOUT
+status=0; \
+echo "pnr: $(SYNTH_TOP): layout to stage $(PNR_STAGE) in $(PNR_DIR)/flow"; \
+$(call PNR_RUN,$(PNR_DIR)/flow,$(abspath $<),$(PNR_STAGE)) > $(PNR_DIR)/flow.log 2>&1 || \
+  { tail -20 $(PNR_DIR)/flow.log; echo "pnr: $(SYNTH_TOP): the flow stopped before $(PNR_STAGE)"; \
+    status=1; }; \
+python3 syn/pnr/check_layout.py --flow $(PNR_DIR)/flow --design asap7/$(PNR_NICKNAME)/base \
+  --stage $(PNR_STAGE) --label $(SYNTH_TOP) || status=1; \
+exit $$status
+endef
 
 # top-level tests on the synthesized Sets=16 netlist in all four instances, from X, outside CI.
 # The second test resets one instance in mid-traffic.
@@ -222,12 +259,27 @@ GLS_FILES := $(filter %_pkg.sv,$(RTL_FILES)) rtl/chc_macro_models.f dv/gls/chc_d
   dv/gls/chc_gls_known.sv dv/tb/tb.f
 
 .PHONY: gls
-gls: $(BUILD)/pnr/synth/chc_dcc.v
+gls: $(DCC_PNR_NETLIST)
 	@status=0; for test in $(GLS_TESTS); do \
 	  python3 dv/gls/run_gls.py --sim '$(GLS_RUN)' --netlist $< \
-	    --design $(BUILD)/pnr/synth/reports/design.rpt --cells $(GLS_CELLS) --files $(GLS_FILES) \
+	    --design $(BUILD)/pnr/chc_dcc/synth/reports/design.rpt --cells $(GLS_CELLS) --files $(GLS_FILES) \
 	    --test $$test --seed $(GLS_SEED) --plusargs '$(GLS_PLUSARGS)' --threads $(GLS_JOBS) \
 	    --timeout $(GLS_TIMEOUT) --out $(BUILD)/gls || status=1; \
+	done; exit $$status
+
+# one top-level test on the synthesized SfSets=64 home agent, alone at its ports, from X, outside
+# CI. The test resets the home in mid-traffic and again during the init walk
+GLS_HOME_TESTS ?= port_home_reset
+GLS_HOME_FILES := $(filter %_pkg.sv,$(HOME_FILES)) rtl/chc_macro_models.f \
+  dv/gls/chc_home_gates.sv dv/gls/chc_gls_home_known.sv dv/home_port/home_port.f
+
+.PHONY: gls-home
+gls-home: $(HOME_PNR_NETLIST)
+	@status=0; for test in $(GLS_HOME_TESTS); do \
+	  python3 dv/gls/run_gls.py --sim '$(GLS_RUN)' --netlist $< \
+	    --design $(<D)/reports/design.rpt --cells $(GLS_CELLS) --files $(GLS_HOME_FILES) \
+	    --test $$test --seed $(GLS_SEED) --plusargs '$(GLS_PLUSARGS)' --threads $(GLS_JOBS) \
+	    --timeout $(GLS_TIMEOUT) --out $(BUILD)/gls-home || status=1; \
 	done; exit $$status
 
 # equivalence of the Sets=16 instance with the RTL, run outside CI. Without NETLIST the netlist

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""One top-level test with the synthesized netlist in all four instances of the testbench."""
+"""One top-level test with the synthesized netlist in place of the RTL top in its testbench."""
 
 import argparse
 import os
@@ -9,7 +9,17 @@ import subprocess
 import sys
 import time
 
-INSTANCES = 4
+# per synthesized top: the parameter that sizes it, the define that passes it to the testbench,
+# the testbench and the number of netlist instances in it
+DESIGNS = {
+    "chc_dcc": {"parameter": "Sets", "define": "CHC_SETS", "tb": "chc_tb_top", "instances": 4},
+    "chc_home": {
+        "parameter": "SfSets",
+        "define": "CHC_HOME_SF_SETS",
+        "tb": "chc_hport_tb_top",
+        "instances": 1,
+    },
+}
 
 
 def fail(message):
@@ -23,11 +33,16 @@ def read_design(path):
     with open(path) as handle:
         text = handle.read()
     top = re.search(r"^top (\S+)$", text, re.M)
-    sets = re.search(r"^parameter Sets=(\d+)$", text, re.M)
+    if not top:
+        fail(f"{path} names no top")
+    if top.group(1) not in DESIGNS:
+        fail(f"{path} names top {top.group(1)}, which has no gate-level testbench")
+    design = DESIGNS[top.group(1)]
+    size = re.search(rf"^parameter {design['parameter']}=(\d+)$", text, re.M)
     macros = dict(re.findall(r"^macro (\S+) (\d+)$", text, re.M))
-    if not top or not sets:
-        fail(f"{path} names no top or no Sets parameter")
-    return top.group(1), int(sets.group(1)), {name: int(count) for name, count in macros.items()}
+    if not size:
+        fail(f"{path} names no {design['parameter']} parameter")
+    return top.group(1), int(size.group(1)), {name: int(count) for name, count in macros.items()}
 
 
 def rename_top(netlist, top, copy, new_name):
@@ -66,10 +81,13 @@ def main():
     parser.add_argument("--threads", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit in seconds")
     parser.add_argument("--out", default="build/gls")
+    parser.add_argument("--tb", help="testbench top, if not the design's own")
     args = parser.parse_args()
 
     os.makedirs(args.out, exist_ok=True)
-    top, sets, expected_macros = read_design(args.design)
+    top, size, expected_macros = read_design(args.design)
+    design = DESIGNS[top]
+    instances = design["instances"]
 
     # the cell and macro models must all be there; a missing one would leave a black box
     if not args.cells:
@@ -78,8 +96,8 @@ def main():
         if not os.path.isfile(path):
             fail(f"model or source {path} is missing")
 
-    copy = os.path.join(args.out, "chc_dcc_netlist.v")
-    macros = rename_top(args.netlist, top, copy, "chc_dcc_netlist")
+    copy = os.path.join(args.out, f"{top}_netlist.v")
+    macros = rename_top(args.netlist, top, copy, f"{top}_netlist")
     if macros != expected_macros:
         fail(f"netlist macros {macros} differ from the synthesis report {expected_macros}")
 
@@ -88,16 +106,16 @@ def main():
         sources.append(f"-F {path}" if path.endswith(".f") else path)
     command = args.sim.format(
         files=" ".join(sources),
-        top="chc_tb_top",
+        top=args.tb or design["tb"],
         seed=args.seed,
         threads=args.threads,
-        defines=f"+define+CHC_SETS={sets} +define+CHC_GLS",
+        defines=f"+define+{design['define']}={size} +define+CHC_GLS",
         plusargs=f"+TEST={args.test} +SEED={args.seed} {args.plusargs}".strip(),
     )
 
     log_path = os.path.join(args.out, f"{args.test}.{args.seed}.log")
-    print(f"gls: {top} at Sets={sets}, {sum(macros.values())} macros, test {args.test} seed "
-          f"{args.seed}, log {log_path}")
+    print(f"gls: {top} at {design['parameter']}={size}, {sum(macros.values())} macros, "
+          f"test {args.test} seed {args.seed}, log {log_path}")
     start = time.time()
     with open(log_path, "w") as log:
         log.write(command + "\n")
@@ -128,13 +146,13 @@ def main():
         r"^GLS KNOWN (\S+): (\d+) control outputs over (\d+) cycles \((\d+) in reset\), (\d+) unknown",
         text, re.M)
     starts = re.findall(r"^GLS START (\S+): (\d+) unknown payload bits", text, re.M)
-    if len(summaries) != INSTANCES:
-        problems.append(f"{len(summaries)} control-output summaries, expected {INSTANCES}")
+    if len(summaries) != instances:
+        problems.append(f"{len(summaries)} control-output summaries, expected {instances}")
     for scope, controls, cycles, in_reset, wrong in summaries:
         if int(wrong) or int(cycles) == 0 or int(in_reset) == 0:
             problems.append(f"{scope}: {cycles} cycles checked ({in_reset} in reset), {wrong} wrong")
-    if len(starts) != INSTANCES:
-        problems.append(f"{len(starts)} start lines, expected {INSTANCES}")
+    if len(starts) != instances:
+        problems.append(f"{len(starts)} start lines, expected {instances}")
     for scope, bits in starts:
         if int(bits) == 0:
             problems.append(f"{scope}: no unknown payload bit at the first edge, so not a run from X")

@@ -1,8 +1,4 @@
 export PLATFORM = asap7
-export DESIGN_NAME = chc_dcc
-export DESIGN_NICKNAME = chc_dcc_16
-
-export SDC_FILE = $(CHC_ROOT)/syn/chc_dcc.sdc
 
 # array macros of the RAM wrapper
 CHC_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
@@ -16,13 +12,8 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# floorplan. with the write parks' line compares at 35% and a density of 0.60 the global
-# route overflowed by 6,697 tracks and detailed route left 1,431 violations, so the core is
-# larger and placement spreads the cells further
-export CORE_UTILIZATION ?= 28
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY ?= 0.50
 
 # every signal pin of the register-file macros sits on M4 at one side edge,
 # 0.144 um apart, with the supply rails of the macro 0.048 to 0.096 um inside.
@@ -30,8 +21,8 @@ export PLACE_DENSITY ?= 0.50
 # 8 um of room left and right. above and below they have no pins
 export MACRO_PLACE_HALO = 8 2
 
-# the 4,328 ports crowd the edge next to their logic, and the router could
-# not reach pins two tracks apart there, so they are kept four tracks apart
+# ports crowd the edge next to their logic, and the router could not reach
+# pins two tracks apart there, so they are kept four tracks apart
 export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
 
 export NUM_CORES ?= 5
