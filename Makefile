@@ -93,6 +93,7 @@ SYNTH_PARAMS := Sets=256
 SYNTH_FILES = $(RTL_FILES)
 SYNTH_SDC := syn/chc_dcc.sdc
 SYNTH_RESET := rst_ni
+SYNTH_CLOCK := clk=3000
 SYNTH_LIBS := $(addprefix $(ASAP7)/lib/NLDM/asap7sc7p5t_, AO_RVT_SS_nldm_211120.lib.gz \
   INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
   SIMPLE_RVT_SS_nldm_211120.lib.gz) \
@@ -109,11 +110,9 @@ SYNTH_MACROS := fakeregfile_128x64=1148 fakeregfile_64x64=16
 HOME_SYNTH_PARAMS := SfSets=2048
 HOME_SYNTH_SDC := syn/chc_home.sdc
 HOME_SYNTH_MACROS := fakeregfile_128x64=576 fakeregfile_64x64=72 fakeregfile_32x46=25
-HOME_SYNTH_CLOCK := clk=3000
 
-# each run fails on a missing report or a macro count other than the expected one, and the home
-# agent's run also on a clock other than 3,000 ps or a negative slack by the estimate or in the
-# written netlist
+# each run fails on a missing report, a macro count other than the expected one, a clock other
+# than 3,000 ps, or a negative slack by the estimate or in the written netlist
 .PHONY: synth synth-dcc synth-home
 .NOTPARALLEL: synth
 synth: synth-dcc synth-home
@@ -122,7 +121,7 @@ synth-dcc: | $(BUILD)
 	@mkdir -p $(BUILD)/synth
 	@$(call SYNTH_RUN,$(BUILD)/synth) > $(BUILD)/synth/synth.log 2>&1 || \
 	  { tail -40 $(BUILD)/synth/synth.log; echo "synth: synthesis of $(SYNTH_TOP) failed"; exit 1; }
-	@$(call SYNTH_CHECK,$(BUILD)/synth)
+	@$(call SYNTH_CHECK,$(BUILD)/synth) --clock $(SYNTH_CLOCK) --met
 
 synth-home: SYNTH_TOP := chc_home
 synth-home: SYNTH_PARAMS := $(HOME_SYNTH_PARAMS)
@@ -133,7 +132,7 @@ synth-home: | $(BUILD)
 	@mkdir -p $(BUILD)/synth-home
 	@$(call SYNTH_RUN,$(BUILD)/synth-home) > $(BUILD)/synth-home/synth.log 2>&1 || \
 	  { tail -40 $(BUILD)/synth-home/synth.log; echo "synth: synthesis of $(SYNTH_TOP) failed"; exit 1; }
-	@$(call SYNTH_CHECK,$(BUILD)/synth-home) --clock $(HOME_SYNTH_CLOCK) --met
+	@$(call SYNTH_CHECK,$(BUILD)/synth-home) --clock $(SYNTH_CLOCK) --met
 
 .PHONY: mutants
 mutants:
@@ -212,7 +211,7 @@ $(DCC_PNR_NETLIST) $(HOME_PNR_NETLIST): | $(BUILD)
 	@mkdir -p $(@D)
 	@$(call SYNTH_RUN,$(@D)) > $(@D)/synth.log 2>&1 || \
 	  { tail -40 $(@D)/synth.log; echo "pnr: $(SYNTH_TOP): synthesis failed"; exit 1; }
-	@$(call SYNTH_CHECK,$(@D))
+	@$(call SYNTH_CHECK,$(@D)) --clock $(SYNTH_CLOCK)
 
 .PHONY: pnr pnr-dcc pnr-home
 pnr:
