@@ -62,16 +62,17 @@ EQC_SYNTH_FLAT = $(call SYNTH_RUN,$(1)/in) -stages $(1)/in/stages
 EQC_SYNTH_UNITS = $(call SYNTH_RUN,$(1)/in) $(addprefix -keep ,$(EQC_UNITS))
 EQC_REF = gatesyn ref --top $(SYNTH_TOP) $(addprefix -G,$(SYNTH_PARAMS)) -Irtl \
   $(addprefix --lib ,$(SYNTH_LIBS)) --threads $(JOBS) \
-  -o $(1)/in/ref.v --findings $(1)/in/ref.v.findings $(RTL_FILES)
+  -o $(1)/in/ref.v --findings $(1)/in/ref.v.findings $(SYNTH_FILES)
 
 # tap, fill and decap cells of a layout have no function and are left out
 EQC_OPTIONS = --dir $(1) --top $(SYNTH_TOP) --sdc $(SYNTH_SDC) $(addprefix --lib ,$(SYNTH_LIBS)) \
   --ignore 'TAPCELL_*' --ignore 'FILLER*' --ignore 'DECAP*' \
   --threads $(JOBS) --budget $(EQC_BUDGET) --budget-rss $(EQC_RSS)
 
-# $(2) names the check, $(3) is its netlist below $(1)
+# $(2) names the check, $(3) is its netlist below $(1). That netlist is proved equal to the flat
+# synthesized one register by register, and the synthesized one equal to the RTL
 EQC_RUN_FLAT = python3 tools/equivalence.py $(EQC_OPTIONS) --name $(2) --netlist $(3) \
-  --ref in/ref.v --stages in/stages --reset rst_ni=0
+  --synthesized in/$(SYNTH_TOP).v --ref in/ref.v --stages in/stages --reset $(SYNTH_RESET)=0
 
 # each unit against its RTL, then the top with the units as black boxes
 EQC_RUN_UNITS = python3 tools/equivalence.py $(EQC_OPTIONS) --name units --netlist in/chc_dcc.v \

@@ -127,7 +127,20 @@ def read_boxes(path):
     return boxes
 
 
-def run_job(args, folder, name, golden, candidate, tops, boxes, x_rule, hints):
+def rtl_settings(args, folder, x_rule, hints):
+    """Job lines of a check against a reference of the RTL."""
+    lines = ["mode: replace", f"golden_x: {x_rule}", "coarse_cells: true"]
+    if hints:
+        lines.append(f"hints: {quoted([below(folder, hints)])}")
+    if args.reset:
+        resets = ", ".join(f"{port}: {value}" for port, value in
+                           (item.split("=", 1) for item in args.reset))
+        lines.append(f"reset: {{{resets}}}")
+        lines.append(f"reset_cycles: {args.reset_cycles}")
+    return lines
+
+
+def run_job(args, folder, name, golden, candidate, tops, boxes, settings):
     lines = [
         "input_paths:",
         f"  - {quoted([below(folder, golden)] + ([below(folder, boxes)] if boxes else []))}",
@@ -135,22 +148,13 @@ def run_job(args, folder, name, golden, candidate, tops, boxes, x_rule, hints):
         f"verilog_design1_top: '{tops[0]}'",
         f"verilog_design2_top: '{tops[1]}'",
         f"liberty_files: {quoted(args.lib)}",
-        "mode: replace",
-        f"golden_x: {x_rule}",
-        "coarse_cells: true",
+        *settings,
         f"clock: {quoted(read_clocks(Path(args.sdc)))}",
         f"threads: {args.threads}",
         f"budget_wall_s: {args.budget}",
         f"report_json: {name}.report.json",
         f"log_file: {name}.log",
     ]
-    if hints:
-        lines.append(f"hints: {quoted([below(folder, hints)])}")
-    if args.reset:
-        resets = ", ".join(f"{name}: {value}" for name, value in
-                           (item.split("=", 1) for item in args.reset))
-        lines.append(f"reset: {{{resets}}}")
-        lines.append(f"reset_cycles: {args.reset_cycles}")
     if args.budget_rss:
         lines.append(f"budget_rss_gb: {args.budget_rss}")
     if args.ignore:
@@ -183,8 +187,10 @@ def run_job(args, folder, name, golden, candidate, tops, boxes, x_rule, hints):
     result = json.loads(report.read_text())
     compared = result.get("comparison", {}).get("compare_points_compared", "no")
     memory = result.get("resources", {}).get("peak_rss_mb", "?")
+    paired = result.get("registers", {}).get("paired")
     print(f"equivalence: {name}: {result.get('verdict', 'no verdict')}, exit {status}, "
-          f"{seconds:.0f} s, {compared} compare points, peak {memory} MB")
+          f"{seconds:.0f} s, {compared} compare points, peak {memory} MB"
+          + (f", {paired} registers paired" if paired is not None else ""))
     for key in ("claim", "why"):
         if result.get(key):
             print(f"equivalence: {name}: {key}: {result[key]}")
@@ -214,14 +220,45 @@ def write_reference(args, folder, top, parameters, blackboxes, output):
     return output
 
 
+def register_by_register(folder, name):
+    """A pass of a gate-level check counts only if every register was paired."""
+    result = json.loads((folder / f"{name}.report.json").read_text())
+    registers = result.get("registers") or {}
+    strictness = result.get("mode", {}).get("strictness")
+    if strictness != "strict" or registers.get("unpaired") != [0, 0]:
+        print(f"equivalence: {name}: not register by register ({strictness}, unpaired "
+              f"{registers.get('unpaired')})")
+        return False
+    return True
+
+
 def check_flat(args, folder):
     netlist = folder / args.netlist
     with open(netlist) as lines:
         cells, left_out = count_cells(lines, args.ignore)
     print(f"equivalence: {args.name}: {args.netlist} holds {cells} cells, {left_out} of them left out")
     x_rule = golden_x(folder / f"{args.ref}.findings", args.name)
-    return run_job(args, folder, args.name, args.ref, args.netlist, (args.top, args.top),
-                   f"{args.ref}.boxes", x_rule, args.stages)
+    tops = (args.top, args.top)
+    if not args.synthesized:
+        return run_job(args, folder, args.name, args.ref, args.netlist, tops, f"{args.ref}.boxes",
+                       rtl_settings(args, folder, x_rule, args.stages))
+
+    # a layout's netlist against the synthesized netlist, register by register, and that netlist
+    # against the RTL with the stages of its own run
+    with open(folder / args.synthesized) as lines:
+        cells, _ = count_cells(lines, args.ignore)
+    print(f"equivalence: {args.name}: {args.synthesized} holds {cells} cells")
+    gates = f"{args.name}.gates"
+    if not run_job(args, folder, gates, args.synthesized, args.netlist, tops, None,
+                   ["registers: paired"]) or not register_by_register(folder, gates):
+        print(f"equivalence: {args.name}: the check against the RTL was not started")
+        return False
+    if not run_job(args, folder, f"{args.name}.rtl", args.ref, args.synthesized, tops,
+                   f"{args.ref}.boxes", rtl_settings(args, folder, x_rule, args.stages)):
+        return False
+    print(f"equivalence: {args.name}: proved in two steps, {args.netlist} equal to "
+          f"{args.synthesized} and that equal to the RTL")
+    return True
 
 
 def instances(lines, types):
@@ -290,7 +327,7 @@ def check_units(args, folder):
         print(f"equivalence: {name} ({label}): {cells} cells")
         x_rule = golden_x(folder / f"{reference}.findings", name)
         if not run_job(args, folder, f"{args.name}.{name}", reference, netlist, tops, box_file,
-                       x_rule, None):
+                       rtl_settings(args, folder, x_rule, None)):
             failed.append(name)
     if failed:
         print(f"equivalence: {args.name}: not proved: {' '.join(failed)}")
@@ -314,6 +351,9 @@ def main():
     flat = parser.add_argument_group("a flat netlist against a written reference")
     flat.add_argument("--ref")
     flat.add_argument("--stages")
+    flat.add_argument("--synthesized",
+                      help="the synthesized netlist that a layout started from, proved against "
+                      "the RTL in place of the layout's netlist")
     flat.add_argument("--reset", action="append", default=[],
                       help="NAME=VALUE, an input that resets the design while it holds VALUE")
     flat.add_argument("--reset-cycles", type=int, default=2,
