@@ -184,12 +184,14 @@ coverage:
 
 # layouts under the stock flow, run outside CI: the device at Sets=16 (64 KiB per instance) and
 # the home agent at 64 filter sets, each from its own config and SDC. Each is synthesized at its
-# layout size, laid out to the end, and failed by syn/pnr/check_layout.py on any missing report or
-# unmet figure. Both are run, whatever the first one gives
+# layout size, laid out to the end, failed by syn/pnr/check_layout.py on any missing report or
+# unmet figure, and its routed netlist then checked against the RTL. Both are run, whatever the
+# first one gives
 PNR_STAGE ?= finish
 PNR_DIR = $(abspath $(BUILD))/pnr/$(SYNTH_TOP)
 PNR_CONFIG := syn/pnr/chc_dcc.mk
 PNR_NICKNAME := chc_dcc_16
+PNR_EQUIVALENCE := equivalence NETLIST
 PNR_MACROS := fakeregfile_128x64=116 fakeregfile_64x64=16 fakeregfile_32x46=56
 HOME_PNR_MACROS := fakeregfile_64x64=112 fakeregfile_32x46=25
 
@@ -226,6 +228,7 @@ pnr-home: SYNTH_TOP := chc_home
 pnr-home: SYNTH_SDC := $(HOME_SYNTH_SDC)
 pnr-home: PNR_CONFIG := syn/pnr/chc_home.mk
 pnr-home: PNR_NICKNAME := chc_home_64
+pnr-home: PNR_EQUIVALENCE := equivalence-home HOME_NETLIST
 
 # the reports are read even when the flow stops, so that make prints the figures it reached
 pnr-dcc: $(DCC_PNR_NETLIST)
@@ -241,6 +244,13 @@ $(call PNR_RUN,$(PNR_DIR)/flow,$(abspath $<),$(PNR_STAGE)) > $(PNR_DIR)/flow.log
     status=1; }; \
 python3 syn/pnr/check_layout.py --flow $(PNR_DIR)/flow --design asap7/$(PNR_NICKNAME)/base \
   --stage $(PNR_STAGE) --label $(SYNTH_TOP) || status=1; \
+if [ $$status = 0 ]; then \
+  $(MAKE) --no-print-directory $(PNR_EQUIVALENCE)=$(PNR_DIR)/flow/results/asap7/$(PNR_NICKNAME)/base/6_final.v \
+    || { echo "pnr: $(SYNTH_TOP): FAILED, the routed netlist is not proved equal to the RTL"; status=1; }; \
+else \
+  echo "pnr: $(SYNTH_TOP): FAILED, the routed netlist is not checked against the RTL, because the layout failed"; \
+fi; \
+if [ $$status = 0 ]; then echo "pnr: $(SYNTH_TOP): passed, layout and equivalence"; fi; \
 exit $$status
 endef
 
@@ -281,26 +291,39 @@ gls-home: $(HOME_PNR_NETLIST)
 	    --timeout $(GLS_TIMEOUT) --out $(BUILD)/gls-home || status=1; \
 	done; exit $$status
 
-# equivalence of the Sets=16 instance with the RTL, run outside CI. Without NETLIST the netlist
-# that keeps the units is checked unit by unit. NETLIST names a flat netlist of the same instance,
-# such as the layout's, or a layout database (.odb) from which the router writes one.
+# equivalence with the RTL, run outside CI. Without NETLIST the netlist of the Sets=16 instance
+# that keeps the units is checked unit by unit. NETLIST names a flat netlist of that instance, such
+# as the layout's, or a layout database (.odb) from which the router writes one. HOME_NETLIST names
+# one of the home agent at 64 filter sets for equivalence-home. A flat netlist is proved equal to a
+# flat synthesis of its block, and that synthesis equal to the RTL
 EQC_DIR = $(abspath $(BUILD))/equivalence
 EQC_PARAMS := Sets=16
 EQC_UNITS := chc_port chc_bank chc_mshr chc_wbt chc_snoop chc_link chc_own
 EQC_BUDGET ?= 1800
 EQC_RSS ?= 10
 NETLIST ?=
+HOME_NETLIST ?=
+EQC_FLAT_NETLISTS := $(BUILD)/equivalence/flat/in/chc_dcc.v $(BUILD)/equivalence/home/in/chc_home.v
 
 $(BUILD)/equivalence/flat/in/chc_dcc.v $(BUILD)/equivalence/units/in/chc_dcc.v: SYNTH_PARAMS := $(EQC_PARAMS)
 $(BUILD)/equivalence/flat/in/chc_dcc.v $(BUILD)/equivalence/units/in/chc_dcc.v: SYNTH_MACROS := $(PNR_MACROS)
+$(BUILD)/equivalence/flat/in/chc_dcc.v: $(RTL_FILES) $(SYNTH_SDC)
 
-$(BUILD)/equivalence/flat/in/chc_dcc.v: $(RTL_FILES) $(SYNTH_SDC) | $(BUILD)
-	@mkdir -p $(BUILD)/equivalence/flat/in
-	@$(call EQC_SYNTH_FLAT,$(BUILD)/equivalence/flat) > $(BUILD)/equivalence/flat/synth.log 2>&1 || \
-	  { tail -40 $(BUILD)/equivalence/flat/synth.log; echo "equivalence: synthesis failed"; exit 1; }
-	@$(call SYNTH_CHECK,$(BUILD)/equivalence/flat/in)
-	@$(call EQC_REF,$(BUILD)/equivalence/flat) > $(BUILD)/equivalence/flat/ref.log 2>&1 || \
-	  { tail -40 $(BUILD)/equivalence/flat/ref.log; echo "equivalence: no reference"; exit 1; }
+$(BUILD)/equivalence/home/in/chc_home.v: SYNTH_TOP := chc_home
+$(BUILD)/equivalence/home/in/chc_home.v: SYNTH_FILES = $(HOME_FILES)
+$(BUILD)/equivalence/home/in/chc_home.v: SYNTH_SDC := $(HOME_SYNTH_SDC)
+$(BUILD)/equivalence/home/in/chc_home.v: SYNTH_PARAMS := SfSets=64
+$(BUILD)/equivalence/home/in/chc_home.v: SYNTH_MACROS := $(HOME_PNR_MACROS)
+$(BUILD)/equivalence/home/in/chc_home.v: $(HOME_FILES) $(HOME_SYNTH_SDC)
+
+# flat synthesis with its stages, then the reference
+$(EQC_FLAT_NETLISTS): | $(BUILD)
+	@mkdir -p $(@D)
+	@$(call EQC_SYNTH_FLAT,$(@D:%/in=%)) > $(@D:%/in=%)/synth.log 2>&1 || \
+	  { tail -40 $(@D:%/in=%)/synth.log; echo "equivalence: synthesis of $(SYNTH_TOP) failed"; exit 1; }
+	@$(call SYNTH_CHECK,$(@D))
+	@$(call EQC_REF,$(@D:%/in=%)) > $(@D:%/in=%)/ref.log 2>&1 || \
+	  { tail -40 $(@D:%/in=%)/ref.log; echo "equivalence: no reference of $(SYNTH_TOP)"; exit 1; }
 
 $(BUILD)/equivalence/units/in/chc_dcc.v: $(RTL_FILES) $(SYNTH_SDC) | $(BUILD)
 	@mkdir -p $(BUILD)/equivalence/units/in
@@ -308,20 +331,30 @@ $(BUILD)/equivalence/units/in/chc_dcc.v: $(RTL_FILES) $(SYNTH_SDC) | $(BUILD)
 	  { tail -40 $(BUILD)/equivalence/units/synth.log; echo "equivalence: synthesis failed"; exit 1; }
 	@$(call SYNTH_CHECK,$(BUILD)/equivalence/units/in)
 
-.PHONY: equivalence
+# $(1) is the check's folder, $(2) the netlist or layout database to check
+define EQC_LAYOUT_CHECK
+set -e; \
+test -n "$(2)" -a -f "$(2)" || { echo "equivalence: netlist '$(2)' is missing"; exit 1; }; \
+rm -f $(1)/in/layout.v; \
+case "$(2)" in \
+  *.odb) $(call EQC_LAYOUT_NETLIST,$(abspath $(2)),$(1)/in/layout.v) \
+           > $(1)/layout_netlist.log 2>&1 || \
+         { tail -20 $(1)/layout_netlist.log; echo "equivalence: no netlist from $(2)"; exit 1; } ;; \
+  *) cp "$(2)" $(1)/in/layout.v ;; \
+esac; \
+$(call EQC_RUN_FLAT,$(1),layout,in/layout.v)
+endef
+
+.PHONY: equivalence equivalence-home
 ifeq ($(NETLIST),)
 equivalence: $(BUILD)/equivalence/units/in/chc_dcc.v
 	@$(call EQC_RUN_UNITS,$(EQC_DIR)/units)
 else
 equivalence: $(BUILD)/equivalence/flat/in/chc_dcc.v
-	@set -e; \
-	test -f "$(NETLIST)" || { echo "equivalence: $(NETLIST) is missing"; exit 1; }; \
-	rm -f $(EQC_DIR)/flat/in/layout.v; \
-	case "$(NETLIST)" in \
-	  *.odb) $(call EQC_LAYOUT_NETLIST,$(abspath $(NETLIST)),$(EQC_DIR)/flat/in/layout.v) \
-	           > $(EQC_DIR)/flat/layout_netlist.log 2>&1 || \
-	         { tail -20 $(EQC_DIR)/flat/layout_netlist.log; echo "equivalence: no netlist from $(NETLIST)"; exit 1; } ;; \
-	  *) cp "$(NETLIST)" $(EQC_DIR)/flat/in/layout.v ;; \
-	esac; \
-	$(call EQC_RUN_FLAT,$(EQC_DIR)/flat,layout,in/layout.v)
+	@$(call EQC_LAYOUT_CHECK,$(EQC_DIR)/flat,$(NETLIST))
 endif
+
+equivalence-home: SYNTH_TOP := chc_home
+equivalence-home: SYNTH_SDC := $(HOME_SYNTH_SDC)
+equivalence-home: $(BUILD)/equivalence/home/in/chc_home.v
+	@$(call EQC_LAYOUT_CHECK,$(EQC_DIR)/home,$(HOME_NETLIST))
