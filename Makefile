@@ -230,7 +230,9 @@ pnr-home: PNR_CONFIG := syn/pnr/chc_home.mk
 pnr-home: PNR_NICKNAME := chc_home_64
 pnr-home: PNR_EQUIVALENCE := equivalence-home HOME_NETLIST
 
-# the reports are read even when the flow stops, so that make prints the figures it reached
+# the flow is told that its copied netlist and SDC are old, so results of another netlist or SDC
+# are dropped before it starts. The reports are read even when the flow stops, so that make prints
+# the figures it reached
 pnr-dcc: $(DCC_PNR_NETLIST)
 	@$(PNR_LAYOUT)
 pnr-home: $(HOME_PNR_NETLIST)
@@ -239,6 +241,12 @@ pnr-home: $(HOME_PNR_NETLIST)
 define PNR_LAYOUT
 status=0; \
 echo "pnr: $(SYNTH_TOP): layout to stage $(PNR_STAGE) in $(PNR_DIR)/flow"; \
+results=$(PNR_DIR)/flow/results/asap7/$(PNR_NICKNAME)/base; \
+if [ -e $$results/1_2_yosys.v ] && \
+   ! { cmp -s $< $$results/1_2_yosys.v && cmp -s $(SYNTH_SDC) $$results/1_2_yosys.sdc; }; then \
+  echo "pnr: $(SYNTH_TOP): the netlist or SDC has changed, so the earlier flow results are dropped"; \
+  rm -rf $(PNR_DIR)/flow; \
+fi; \
 $(call PNR_RUN,$(PNR_DIR)/flow,$(abspath $<),$(PNR_STAGE)) > $(PNR_DIR)/flow.log 2>&1 || \
   { tail -20 $(PNR_DIR)/flow.log; echo "pnr: $(SYNTH_TOP): the flow stopped before $(PNR_STAGE)"; \
     status=1; }; \
