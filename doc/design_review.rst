@@ -364,7 +364,7 @@ recomputed the streaming figure with a cycle model of the trackers, table and re
      - A rejected read reaches the park a cycle after S2, with its payload loaded every cycle.
        The replay head yields to the park on the park's turn alone, so its pick does not depend
        on the new operations.
-     - ``make synth`` (full size) and ``make pnr PNR_STAGE=finish``, and the bank and top-level
+     - ``make synth`` (full size) and ``make pnr``, and the bank and top-level
        runs of the park and of the table-full cases.
    * - DR-32
      - Read A (ID 48, line X) waits in the read park for a table entry. A snoop invalidates

@@ -302,18 +302,18 @@ Results
      - Run time
      - Result
    * - ``hot_set``
-     - 12,590
-     - 116 s
-     - Passes. 9,509 reads checked, 2,249 evictions, 2,695 snoops, 655 races against a pending
-       writeback. Every control output known in all four instances.
+     - 12,934
+     - 89 s
+     - Passes. 9,547 reads checked, 2,315 evictions. Every control output known in all four
+       instances.
    * - ``reset_one_instance``
-     - 4,957
-     - 79 s
+     - 5,806
+     - 56 s
      - Passes. One instance is reset in mid-traffic and every control output stays known
        through that reset.
 
-The run times are of one simulator thread, measured by ``make gls``, which runs both tests in
-3.4 minutes. That does not include the netlist synthesis that ``make gls`` starts when the netlist
+The run times are those of the simulation with two threads, measured by ``make gls GLS_JOBS=2``,
+which runs both tests in 2.6 minutes with a peak of 4.6 GB. That does not include the netlist synthesis that ``make gls`` starts when the netlist
 is missing or older than the RTL (about 1.5 minutes with ``JOBS=2``).
 
 Both checks were shown to fail on planted faults in copies of the netlist, each run once on
@@ -333,4 +333,43 @@ Both checks were shown to fail on planted faults in copies of the netlist, each 
      - Test failed, 4,016 wrong reads reported by the scoreboard
 
 The runs do not cover timing. Cell delays and timing checks are off, no SDF is read, and the
-routed netlist is not simulated. Only the ``Sets=16`` netlist is simulated.
+routed netlist is not simulated. Only the layout-size netlists are simulated (``Sets=16`` and 64
+filter sets).
+
+Home agent
+----------
+
+``make gls-home`` runs the synthesized home agent at 64 filter sets in place of the RTL in the
+testbench of the home at its ports (``chc_hport_tb_top``), built with
+``+define+CHC_HOME_SF_SETS=64 +define+CHC_GLS``. That testbench reaches nothing inside
+``chc_home``, so it runs unchanged. The test ``port_home_reset`` brings the home up, runs traffic,
+resets the home in mid-traffic and again during its init walk, checks an access in the first
+cycle after each release, and then compares memory, every register, the credits and the data
+with its model.
+
+A checker bound into the netlist holds 52 control outputs to the same rule as the device's: the
+six credit and valid bits of each device link, the five handshakes of the host port, the five of
+each memory port, ``apb_pready_o``, ``apb_pslverr_o`` and ``irq_o``. While a valid is high, the
+response and snoop messages of a link, the tag of its FDAT message, ``host_b_o``, the ID,
+response and last flag of ``host_r_o``, the memory AW and AR channels and the W strobes must be
+known, and ``apb_prdata_o`` on an APB read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 14 48
+
+   * - Test, seed 1
+     - Cycles
+     - Run time
+     - Result
+   * - ``port_home_reset``
+     - 1,775
+     - 16 s
+     - Passes. 38 cycles in reset, every control output known, 5,092 payload bits unknown at
+       the first edge.
+
+The run time is that of the simulation with two threads, measured by ``make gls-home
+GLS_JOBS=2``, which took 23 s with a peak of 2.1 GB. With seed 2 the same test and ``port_device_reset`` (7,556 cycles) also passed. Two faults in
+copies of the netlist were each run once. With the reset pin of the ``irq_o`` flop tied off, the
+run stopped at the first edge with ``irq_o`` named. With one inverter on the host read data
+replaced by a buffer, the test's own scoreboard failed it on two reads.

@@ -30,7 +30,7 @@ export NUM_CORES ?= 5
 # pins of the 128x64 register files are moved onto column offsets that route clean
 export POST_MACRO_PLACE_TCL = $(CHC_ROOT)/syn/pnr/macro_snap.tcl
 
-# repair after global route leaves 10 ps of hold slack, because the final
+# repair after global route aims at 10 ps of hold slack, because the final
 # extraction shifts the shortest paths by a few ps and no repair follows it
 export HOLD_SLACK_MARGIN = 10
 

@@ -12,9 +12,9 @@ full-size instance (`Sets=256`) is synthesized and timed.
 
 The repository also holds `chc_home`, the host-side home agent that serves the four instances of
 a die and the host. It keeps a snoop filter of the lines that the devices hold and snoops only
-the devices that the filter names. The home agent is built and runs in `make test`, but it is not
-yet closed: its coverage, proofs, full-size timing and layout are still to come (see the known
-issues).
+the devices that the filter names. The home agent is built, runs in `make test`, is synthesized
+and timed at full size and laid out at 64 filter sets. It is not yet closed, and the known issues
+list what is missing, among them its coverage, its proofs and its streaming target.
 
 ```
                  cluster AXI4 slave (512-bit data, 48-bit address, 6-bit ID)
@@ -82,7 +82,7 @@ issues).
 | `doc/` | `interface.rst` (ports, messages, registers, ordering), `protocol.rst`, `microarchitecture.rst`, `design_review.rst`, `verification.rst`, and for the home agent `home_interface.rst` and `home_microarchitecture.rst` |
 | `model/` | Murphi models of the message protocol (with the home's back-invalidation and host port), of one bank pipeline and of one home slice |
 | `formal/` | proofs of the trackers and the ordering table at eight entries |
-| `syn/` | timing constraints, and the layout config, hooks and report check in `syn/pnr/` |
+| `syn/` | timing constraints of each block, and in `syn/pnr/` the layout configs (`chc_dcc.mk`, `chc_home.mk`, both including `common.mk`), hooks and report check |
 | `sw/` | `chc_dcc_regs.h` and `chc_home_regs.h`, the software view of the APB registers |
 | `mutants/` | the tables of deliberate test bugs (`table.tsv` for the device, `home_table.tsv` for the home agent), their waivers and the scripts that draw and run them |
 | `tools/` | tool bindings of the Makefile and their versions (see `tools/README.rst`) |
@@ -103,10 +103,12 @@ checking that the tools are installed.
 | `make test-verilator` | the device's list under Verilator without coverage |
 | `make test-long` | the runs of `dv/regress_long.txt`, too long for CI, outside CI |
 | `make model` | the three Murphi models with rumur, outside CI |
-| `make synth` | synthesis and timing of one full-size device instance (`make synth-dcc`) and of the full-size home agent at 2,048 filter sets (`make synth-home`), outside CI; the home half fails on any negative slack |
-| `make pnr` | synthesis of one instance at `Sets=16` (64 KiB per instance) and its layout under the stock OpenROAD flow from one config (`syn/pnr/config.mk`) and the SDC of `make synth`, outside CI. It stops after global route unless `PNR_STAGE=finish` is given, and `syn/pnr/check_layout.py` fails it on any missing report or unmet figure |
-| `make equivalence` | equivalence of the `Sets=16` instance with the RTL, outside CI. Without `NETLIST` a netlist that keeps the seven units is checked unit by unit, and `NETLIST=FILE` checks a flat netlist (such as the layout's `6_final.v`) or a layout database whole |
+| `make synth` | synthesis and timing of one full-size device instance (`make synth-dcc`) and of the full-size home agent at 2,048 filter sets (`make synth-home`), outside CI. Each half fails on a missing report, an unexpected macro count, a clock `clk` other than 3,000 ps or any negative slack |
+| `make pnr` | the layout of each block under the stock OpenROAD flow, outside CI: one device instance at `Sets=16` (64 KiB per instance, `make pnr-dcc`) and the home agent at 64 filter sets (`make pnr-home`), each synthesized at that size and laid out to the end from its own config and the SDC of `make synth`. Both run whatever the first gives. `syn/pnr/check_layout.py` fails each on any missing report or unmet figure (see the results), and when a layout passes, its routed netlist is checked against the RTL by `make equivalence` or `make equivalence-home`, which fail the block unless the netlist is proved equal |
+| `make equivalence` | equivalence of the `Sets=16` instance with the RTL, outside CI. Without `NETLIST` a netlist that keeps the seven units is checked unit by unit. `NETLIST=FILE` checks a flat netlist (such as the layout's `6_final.v`) or a layout database in two steps: against a flat synthesis of the instance register by register, and that synthesis against the RTL |
+| `make equivalence-home` | the same two steps for a flat netlist of the home agent at 64 filter sets, named by `HOME_NETLIST=FILE`, outside CI |
 | `make gls` | the synthesized `Sets=16` netlist of `make pnr` in all four instances of the top-level testbench, from X, tests `hot_set` and `reset_one_instance`, with every control output checked known, outside CI |
+| `make gls-home` | the synthesized 64-set home agent of `make pnr` in the testbench of the home at its ports, from X, test `port_home_reset`, with all 52 control outputs checked known, outside CI |
 
 The last complete run of `.ci/run` on the CI machine, before the write park, took 81 minutes
 (4,871 s), against an aim of half an hour. The machine's load is not
@@ -216,19 +218,27 @@ through scripted device links, so that it can send messages that no state expect
 | worst slack, input to register, written netlist and estimate | met at 333 MHz | +273.0 ps and +324.0 ps | `make synth` |
 | area, cells, registers | none given | 447,150 um2, 892,625 cells, 183,017 registers | `make synth` |
 | macros | none given | 1,148 of 128x64 and 16 of 64x64 | `make synth` |
-| layout at `Sets=16`, setup slack after extraction, WC and BC | no negative slack at 333 MHz | +394.6 ps (WC), +1130.5 ps (BC), no failing endpoint | `make pnr PNR_STAGE=finish` |
-| layout at `Sets=16`, hold slack after extraction, WC and BC | no negative slack | +26.1 ps (WC), +4.3 ps (BC), no failing endpoint | `make pnr PNR_STAGE=finish` |
-| layout at `Sets=16`, routing | every net routed, no router DRC violation | 0 unrouted nets, 0 violations, GDS written (global route overflow of 542 tracks, cleared by detailed route) | `make pnr PNR_STAGE=finish` |
-| layout at `Sets=16`, size | none given | 930,357 cells without fill and tap cells, 188 macros placed, die 751.7 x 751.7 um at 28% utilization and a placement density of 0.50 | `make pnr PNR_STAGE=finish` |
-| layout netlist against the RTL | equivalent | not proved in three attempts: the check of the 930,357-cell netlist ended without an answer, first with no registers related after 1,790 s, then, with the reset named, twice with the same compare point undecided (after 2,383 s and 1,421 s, peak 7.9 GB) | `make equivalence NETLIST=build/pnr/flow/results/asap7/chc_dcc_16/base/6_final.v` |
+| layout at `Sets=16`, setup slack after extraction, WC and BC | no negative slack at 333 MHz | +394.6 ps (WC), +1130.5 ps (BC), no failing endpoint | `make pnr` (`make pnr-dcc`) |
+| layout at `Sets=16`, hold slack after extraction, WC and BC | no negative slack | +26.1 ps (WC), +4.3 ps (BC), no failing endpoint | `make pnr` (`make pnr-dcc`) |
+| layout at `Sets=16`, routing | every net routed, no router DRC violation | 0 unrouted nets, 0 violations, GDS written (global route overflow of 542 tracks, cleared by detailed route) | `make pnr` (`make pnr-dcc`) |
+| layout at `Sets=16`, constraints | the stated clock, a minimum and a maximum delay on every port | `clk` at 3,000 ps on `clk_i`, 4,329 ports each with both delays, no unconstrained endpoint, no timing exception | `make pnr` (`make pnr-dcc`) |
+| layout at `Sets=16`, size | none given | 930,357 cells without fill and tap cells, 188 macros placed, die 751.7 x 751.7 um at 28% utilization and a placement density of 0.50 | `make pnr` (`make pnr-dcc`) |
+| layout netlist against the RTL | equivalent | not proved, missed. The routed netlist is equal to its synthesized netlist register by register (414,083 compare points, 169,577 registers paired, 72 s, 4.1 GB), but that netlist against the RTL left one compare point undecided in every check since the reset is named (four runs with budgets of 300 to 3,000 s, the longest 2,983 s, up to 7.9 GB) | `make pnr` (its step `make equivalence NETLIST=build/pnr/chc_dcc/flow/results/asap7/chc_dcc_16/base/6_final.v`) |
 | synthesized `Sets=16` netlist against the RTL, unit by unit | equivalent | 11 of 11 checks equivalent (seven units, the four banks each checked, and the top) | `make equivalence` |
 | synthesized `Sets=16` netlist in four-state simulation from X | one top-level test passes, every control output known after reset | `hot_set` (12,934 cycles) and `reset_one_instance` (5,806 cycles) pass on seed 1, and all 20 control outputs of each instance are known in every cycle from the first edge in reset | `make gls` |
 
-The synthesis, layout, layout equivalence and gate-level figures above are those of the present RTL
-and constraints (the layout run took commit f8235c8, whose RTL, constraints and layout settings are
-those of the present tree). The synthesis at `Sets=16` that feeds the layout keeps +22.2 ps by the
-estimate and +3.2 ps in its written netlist before repair. No ECO or metal-change script is part of
-the layout, which is one run of the flow from the synthesized netlist. The unit-by-unit equivalence
+The synthesis, layout and gate-level figures above, and those of the home agent's synthesis,
+layout and gate-level runs below, are those of the present RTL, constraints and layout settings.
+They were measured by `make synth`, `make pnr`, `make gls` and `make gls-home` in one clean clone.
+The layouts did not run through in one go. The device's flow stopped once at fill insertion on a
+full disk, and the home agent's once in global placement, because a second copy of the target had
+been started in the same folder. Each then passed when its target was started again in that folder,
+which resumed the flow at the stage that had stopped. The device's layout ran before `make pnr`
+checked the routed netlists against the RTL, and its equivalence figures come from the same
+netlist checked by `make equivalence`. The synthesis at `Sets=16` that feeds the layout keeps
++22.2 ps by the estimate and +3.2 ps in its written netlist before repair, and the one at 64 filter
+sets +6.4 ps and +35.2 ps. No ECO or metal-change script is part of either layout, and each is the
+stock flow from the synthesized netlist. The unit-by-unit equivalence
 of the synthesized netlist was measured before the home snoop tag widened from 8 to 9 bits and
 before the two parks and the port's line order stage, and was not run again.
 
@@ -238,7 +248,14 @@ Home agent:
 | --- | --- | --- | --- |
 | four instances streaming reads at once through `chc_home`, every victim dirty, 120-cycle unloaded round trip | 0.45 lines per cycle per instance | 0.445 (device 0; the others 0.464 to 0.467), missed; 0.459 on device 0 before the device's write park and line order stage. REQ to GO 125.4 cycles loaded against 120.0 unloaded, memory read data to GO 4.1 against 3.0 | `make test`, run `home.stream_read.1` |
 | the same with write misses | 0.45 lines per cycle per instance | 0.451 (device 2; the others 0.464 to 0.468); 0.441 on device 0 before the device's write park and line order stage. REQ to GO 125.4 cycles loaded against 120.0 unloaded | `make test`, run `home.stream_write.1` |
-| full-size `chc_home` (2,048 filter sets), worst slack at the slow corner, every input driven by BUFx2 and every output loaded with 4 fF | met at 333 MHz (3.0 ns) | +29.1 ps register to register by the estimate after repair, +247.9 ps in the written netlist before repair, input to register +687.8 and +818.4 ps, register to output +1146.4 and +1576.8 ps, no failing endpoint; 1,066,313 cells, 169,504 registers, 576 macros of 128x64, 72 of 64x64 and 25 of 32x46 | `make synth` (its `chc_home` half, `make synth-home`) |
+| full-size `chc_home` (2,048 filter sets), worst slack at the slow corner, every input driven by BUFx2 and every output loaded with 4 fF | met at 333 MHz (3.0 ns) | +35.1 ps register to register by the estimate after repair, +104.1 ps in the written netlist before repair, input to register +506.4 and +689.1 ps, register to output +1237.6 and +1537.7 ps, no failing endpoint; 1,067,971 cells, 169,504 registers, 576 macros of 128x64, 72 of 64x64 and 25 of 32x46 | `make synth` (its `chc_home` half, `make synth-home`) |
+| layout of `chc_home` at 64 filter sets, setup slack after extraction, WC and BC | no negative slack at 333 MHz | +487.5 ps (WC), +1225.9 ps (BC), no failing endpoint | `make pnr` (`make pnr-home`) |
+| layout at 64 filter sets, hold slack after extraction, WC and BC | no negative slack | +14.0 ps (WC), +14.7 ps (BC), no failing endpoint | `make pnr` (`make pnr-home`) |
+| layout at 64 filter sets, routing | every net routed, no router DRC violation | 0 unrouted nets, 0 violations, GDS written (global route overflow of 2,432 tracks, cleared by detailed route) | `make pnr` (`make pnr-home`) |
+| layout at 64 filter sets, constraints | the stated clock, a minimum and a maximum delay on every port | `clk` at 3,000 ps on `clk_i`, 13,205 ports each with both delays, no unconstrained endpoint, no timing exception | `make pnr` (`make pnr-home`) |
+| layout netlist of `chc_home` at 64 filter sets against the RTL | equivalent | not proved, missed. The routed netlist is equal to its synthesized netlist register by register (475,143 compare points, 170,569 registers paired, 47 s, 6.2 GB), but that netlist against the RTL gave no answer within its 1,800 s budget (0 compare points decided, 8.7 GB) | `make pnr` (its step `make equivalence-home`) |
+| layout at 64 filter sets, size | none given | 1,319,673 cells without fill and tap cells (1,056,542 after synthesis), 137 macros placed (112 of 64x64 and 25 of 32x46), die 842.7 x 842.7 um at 25% utilization and a placement density of 0.50 | `make pnr` (`make pnr-home`) |
+| synthesized 64-set `chc_home` in four-state simulation from X | one top-level test passes, every control output known after reset | `port_home_reset` (1,775 cycles) passes on seed 1, and all 52 control outputs are known in every cycle from the first edge in reset | `make gls-home` |
 | back-invalidations in hot-set runs at 16 filter sets | one per 500 cycles per slice | one per 36.3 to 263.7 cycles per slice | `make test`, runs `home.hot_set.*` |
 | chained waiters in the same runs | one per 500 cycles per slice | one per 41.7 to 239.9 cycles per slice | `make test`, runs `home.hot_set.*` |
 | back-invalidations and chained waiters in the slice's own hot-set runs | one per 500 cycles | 2,046 to 2,121 back-invalidations and 3,611 to 3,871 chained waiters in about 20,350 cycles (seeds 1 to 4) | `make test`, runs `slice.hot_set.*` |
@@ -247,8 +264,10 @@ Home agent:
 The synthesis tool spends spare time on area, so the written netlist's slack before repair moves
 by tens of picoseconds with small changes of the RTL. The ports are timed against a virtual clock
 with the latency of the clock tree, as `syn/chc_dcc.sdc` explains, and every input is driven by
-BUFx2 and every output loaded with 4 fF at both corners. The layout run above took 16
-minutes after its synthesis on eight cores shared with other work, with a peak of 12.3 GB.
+BUFx2 and every output loaded with 4 fF at both corners. On eight cores shared with other work the
+device's flow took 22 minutes after its synthesis with a peak of 12.0 GB, and the home agent's 46
+minutes with a peak of 17.3 GB in detailed route. The two flows leave about 26 GB and 38 GB of
+files in the build folder.
 
 `make model` checks the protocol model (two instances and either the behavioral home with its
 caching host agent or the filter home with back-invalidation and the host port) in 1,850,204
@@ -282,8 +301,7 @@ first.
   back the reads queued behind that eviction. That wait was not measured again on the present
   device. Precedence over evictions of other devices only, or a shorter bound, is not tried
   yet.
-- `make coverage`, `make formal`, `make pnr`, `make equivalence` and `make gls` do not cover the
-  home agent yet. `make synth` times it at full size.
+- `make coverage` and `make formal` do not cover the home agent yet.
 - The link and host port shares of `mutants/home_table.tsv` are not yet in CI: their run over the
   rebuilt home did not finish in this session (H15 killed so far). Their new tests are in the
   list.
@@ -327,7 +345,6 @@ first.
   time, each after the data of the one before, because they share an ID and a line. Reading the
   stages gives about 12 cycles per beat on a hit, so a 16-beat narrow burst in one line takes
   about 190 cycles instead of about 16. No test measures it.
-- The device's own synthesis check reads only its macro counts, not its slack.
 - The pins of the 128x64 register file route clean only at some horizontal offsets from the track
   grid. `syn/pnr/macro_snap.tcl` moves those macros onto offsets found by routing one macro alone,
   and the offsets must be measured again after a change of router or tracks.
@@ -337,29 +354,40 @@ first.
   On the present one the flow's skew report gives 657 ps and 561 ps at WC for its worst pair of
   registers, so the WC tree is no longer 600 ps everywhere, and the spread of the tree at either
   corner and its BC latency were not read off.
-- The hold margin at BC after extraction is 4.3 ps. The repair keeps 10 ps after global route, and
-  the flow repairs nothing after detailed route.
+- The device's hold margin at BC after extraction is 4.3 ps. The repair aims at 10 ps after global
+  route (the home agent's layout kept 5.8 ps at WC there), and the flow repairs nothing after
+  detailed route.
+- The home agent's ports are timed against the device's tree figures (600 ps at WC), as
+  `syn/chc_home.sdc` says. In the home agent's own layout the flow's skew report at WC gives its
+  worst pair of registers 886 ps and 520 ps of latency, so the port budgets rest on a tree that the
+  home agent does not have. A new layout with the home agent's own figures was not run.
+- The home agent's layout peaks at 17.3 GB in detailed route, and the two flows keep about 26 GB and
+  38 GB of stage databases. On the 24 GB machine of this project no other heavy job can run beside
+  `make pnr`, and a full disk stopped the device's flow once.
 - No DRC or LVS deck beyond the router's own check has been run on the GDS, because the platform
   has none.
-- The equivalence check of the present layout's netlist (`make equivalence NETLIST=...6_final.v`)
-  ended without an answer in two attempts, so the layout of the present RTL is not shown
-  equivalent to it. Within a 1,800 s budget the first related no registers of the 930,357-cell
-  netlist to the RTL, where the 709,781-cell layout before the write parks was proved in 930 s.
-  The second, with the reset named as the check now does (`rst_ni` low for two ticks) and a
-  2,400 s budget (`EQC_BUDGET=2400`), left one compare point undecided when its budget ran out,
-  and a third with `EQC_BUDGET=2900` and eight threads stopped after 1,421 s on the same point.
-  Whether that point hides a real difference is not known. The gate-level runs of the
-  synthesized netlist pass.
+- `make pnr` fails for both blocks, because neither routed netlist is proved equal to its RTL.
+  Both layouts pass their own check, and each routed netlist is proved equal to its synthesized
+  netlist register by register. The device's synthesized netlist against the RTL left one compare
+  point undecided in four checks (budgets of 300 to 3,000 s, up to 7.9 GB), bit 2 of
+  `g_bank[3].u_bank.s2_ahead_q`, which is loaded from the write park's count of the 128 places that
+  hold the probed line. The home agent's gave no answer within 1,800 s and decided no point. The
+  checks' reports say that the stages of the synthesis were not used, because time or memory ran
+  short while they were read. Whether the open point hides a real difference is not known. The
+  gate-level runs of both synthesized netlists pass. A check with more memory on an idle machine,
+  synthesis for provability (which changes the netlist and needs new layouts) and another form of
+  the count in the RTL are not tried yet.
 - `make equivalence` without `NETLIST` proves the netlist that keeps the units, not the flat netlist
-  sent to layout. The flat synthesized netlist ended with no answer after 25 minutes while the
-  machine was short of memory. The layout netlist is proved whole, which needs 25 to 30 minutes
-  and 7 to 10 GB.
+  sent to layout, and it was last run before the home snoop tag widened, the parks and the line
+  order stage.
 - The equivalence checks of `chc_bank`, `chc_mshr` and `chc_wbt` and every whole check treat
   unknown values of the RTL as free choices, every check pairs registers by function rather than
   by name, and no check covers clock crossings or glitches (the block has one clock).
-- `make gls` runs with zero delay and no timing checks, and only the synthesized `Sets=16` netlist.
-  The event monitor and the line-state checker are off in those runs, so the invariant of one
-  writer or many readers across instances is checked there only through the scoreboard's reads.
+- `make gls` and `make gls-home` run with zero delay and no timing checks, and only the synthesized
+  layout-size netlists (`Sets=16` and 64 filter sets). `make gls-home` runs one test of the home
+  alone at its ports. The event monitor and the line-state checker are off in the device's runs,
+  so the invariant of one writer or many readers across instances is checked there only through
+  the scoreboard's reads.
 - Mutant M22 (the advance of the snoop engine's response arbiter in a cycle without a send) is
   waived, not killed. It changes only which answered snoop to another line leaves first, an order
   that the interface leaves free, and eqy finds it not equivalent, so it cannot be proved either.
