@@ -112,8 +112,8 @@ checking that the tools are installed.
 
 The last complete run of `.ci/run` on the CI machine, before the write park, took 81 minutes
 (4,871 s), against an aim of half an hour. The machine's load is not
-known here. A run on a clean clone of the present RTL and tests, on an eight-core machine with the
-layout's equivalence check beside it, passed in 38 minutes (2,286 s).
+known here. A run on a clean clone of the present RTL and tests, on an eight-core machine with
+an equivalence check of the device's layout beside it, passed in 64 minutes (3,846 s).
 The test step starts the runs that took longest in an earlier run first, from
 `dv/run_times.txt`, which `dv/run_tests.py` writes into the build folder as `times.txt` after
 each list run. The tools behind each
@@ -223,7 +223,7 @@ through scripted device links, so that it can send messages that no state expect
 | layout at `Sets=16`, routing | every net routed, no router DRC violation | 0 unrouted nets, 0 violations, GDS written (global route overflow of 542 tracks, cleared by detailed route) | `make pnr` (`make pnr-dcc`) |
 | layout at `Sets=16`, constraints | the stated clock, a minimum and a maximum delay on every port | `clk` at 3,000 ps on `clk_i`, 4,329 ports each with both delays, no unconstrained endpoint, no timing exception | `make pnr` (`make pnr-dcc`) |
 | layout at `Sets=16`, size | none given | 930,357 cells without fill and tap cells, 188 macros placed, die 751.7 x 751.7 um at 28% utilization and a placement density of 0.50 | `make pnr` (`make pnr-dcc`) |
-| layout netlist against the RTL | equivalent | not proved, missed. The routed netlist is equal to its synthesized netlist register by register (414,083 compare points, 169,577 registers paired, 72 s, 4.1 GB), but that netlist against the RTL left one compare point undecided in every check since the reset is named (four runs with budgets of 300 to 3,000 s, the longest 2,983 s, up to 7.9 GB) | `make pnr` (its step `make equivalence NETLIST=build/pnr/chc_dcc/flow/results/asap7/chc_dcc_16/base/6_final.v`) |
+| layout netlist against the RTL | equivalent | not proved, missed. The routed netlist is equal to its synthesized netlist register by register (414,083 compare points, 169,577 registers paired, 141 s, 4.1 GB), but that netlist against the RTL left one compare point undecided in every check since the reset is named (four runs with budgets of 300 to 3,000 s, the longest 2,983 s, up to 7.9 GB) | `make pnr` (its step `make equivalence NETLIST=build/pnr/chc_dcc/flow/results/asap7/chc_dcc_16/base/6_final.v`) |
 | synthesized `Sets=16` netlist against the RTL, unit by unit | equivalent | 11 of 11 checks equivalent (seven units, the four banks each checked, and the top) | `make equivalence` |
 | synthesized `Sets=16` netlist in four-state simulation from X | one top-level test passes, every control output known after reset | `hot_set` (12,934 cycles) and `reset_one_instance` (5,806 cycles) pass on seed 1, and all 20 control outputs of each instance are known in every cycle from the first edge in reset | `make gls` |
 
