@@ -307,8 +307,10 @@ gls-home: $(HOME_PNR_NETLIST)
 EQC_DIR = $(abspath $(BUILD))/equivalence
 EQC_PARAMS := Sets=16
 EQC_UNITS := chc_port chc_bank chc_mshr chc_wbt chc_snoop chc_link chc_own
+# time and memory of each check, in s and GB. The device's check against the RTL ran out of its
+# memory at 9 and 10 GB before the stages of the synthesis were read, and passed within 16 GB
 EQC_BUDGET ?= 1800
-EQC_RSS ?= 10
+EQC_RSS ?= 16
 NETLIST ?=
 HOME_NETLIST ?=
 EQC_FLAT_NETLISTS := $(BUILD)/equivalence/flat/in/chc_dcc.v $(BUILD)/equivalence/home/in/chc_home.v
