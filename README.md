@@ -223,7 +223,7 @@ through scripted device links, so that it can send messages that no state expect
 | layout at `Sets=16`, routing | every net routed, no router DRC violation | 0 unrouted nets, 0 violations, GDS written (global route overflow of 542 tracks, cleared by detailed route) | `make pnr` (`make pnr-dcc`) |
 | layout at `Sets=16`, constraints | the stated clock, a minimum and a maximum delay on every port | `clk` at 3,000 ps on `clk_i`, 4,329 ports each with both delays, no unconstrained endpoint, no timing exception | `make pnr` (`make pnr-dcc`) |
 | layout at `Sets=16`, size | none given | 930,357 cells without fill and tap cells, 188 macros placed, die 751.7 x 751.7 um at 28% utilization and a placement density of 0.50 | `make pnr` (`make pnr-dcc`) |
-| layout netlist against the RTL | equivalent | not proved, missed. The routed netlist is equal to its synthesized netlist register by register (414,083 compare points, 169,577 registers paired, 141 s, 4.1 GB), but that netlist against the RTL left one compare point undecided in every check since the reset is named (four runs with budgets of 300 to 3,000 s, the longest 2,983 s, up to 7.9 GB) | `make pnr` (its step `make equivalence NETLIST=build/pnr/chc_dcc/flow/results/asap7/chc_dcc_16/base/6_final.v`) |
+| layout netlist against the RTL | equivalent | equivalent, in two steps: the routed netlist equals its synthesized netlist register by register (414,083 compare points, 169,577 registers paired, 141 s, 4.1 GB), and that netlist equals the RTL from a reset held two ticks (27,577 compare points, 1,157 s, peak 12.5 GB). Four earlier checks held to 9 or 10 GB left one compare point undecided | `make pnr` (its step `make equivalence NETLIST=build/pnr/chc_dcc/flow/results/asap7/chc_dcc_16/base/6_final.v`) |
 | synthesized `Sets=16` netlist against the RTL, unit by unit | equivalent | 11 of 11 checks equivalent (seven units, the four banks each checked, and the top) | `make equivalence` |
 | synthesized `Sets=16` netlist in four-state simulation from X | one top-level test passes, every control output known after reset | `hot_set` (12,934 cycles) and `reset_one_instance` (5,806 cycles) pass on seed 1, and all 20 control outputs of each instance are known in every cycle from the first edge in reset | `make gls` |
 
@@ -253,7 +253,7 @@ Home agent:
 | layout at 64 filter sets, hold slack after extraction, WC and BC | no negative slack | +14.0 ps (WC), +14.7 ps (BC), no failing endpoint | `make pnr` (`make pnr-home`) |
 | layout at 64 filter sets, routing | every net routed, no router DRC violation | 0 unrouted nets, 0 violations, GDS written (global route overflow of 2,432 tracks, cleared by detailed route) | `make pnr` (`make pnr-home`) |
 | layout at 64 filter sets, constraints | the stated clock, a minimum and a maximum delay on every port | `clk` at 3,000 ps on `clk_i`, 13,205 ports each with both delays, no unconstrained endpoint, no timing exception | `make pnr` (`make pnr-home`) |
-| layout netlist of `chc_home` at 64 filter sets against the RTL | equivalent | not proved, missed. The routed netlist is equal to its synthesized netlist register by register (475,143 compare points, 170,569 registers paired, 47 s, 6.2 GB), but that netlist against the RTL gave no answer within its 1,800 s budget (0 compare points decided, 8.7 GB) | `make pnr` (its step `make equivalence-home`) |
+| layout netlist of `chc_home` at 64 filter sets against the RTL | equivalent | not proved, missed. The routed netlist equals its synthesized netlist register by register (475,143 compare points, 170,569 registers paired, 47 s, 6.2 GB), but that netlist against the RTL gave no answer within 1,800 s in two checks (up to 13.3 GB) and related no registers | `make pnr` (its step `make equivalence-home`) |
 | layout at 64 filter sets, size | none given | 1,319,673 cells without fill and tap cells (1,056,542 after synthesis), 137 macros placed (112 of 64x64 and 25 of 32x46), die 842.7 x 842.7 um at 25% utilization and a placement density of 0.50 | `make pnr` (`make pnr-home`) |
 | synthesized 64-set `chc_home` in four-state simulation from X | one top-level test passes, every control output known after reset | `port_home_reset` (1,775 cycles) passes on seed 1, and all 52 control outputs are known in every cycle from the first edge in reset | `make gls-home` |
 | back-invalidations in hot-set runs at 16 filter sets | one per 500 cycles per slice | one per 36.3 to 263.7 cycles per slice | `make test`, runs `home.hot_set.*` |
@@ -361,22 +361,20 @@ first.
   `syn/chc_home.sdc` says. In the home agent's own layout the flow's skew report at WC gives its
   worst pair of registers 886 ps and 520 ps of latency, so the port budgets rest on a tree that the
   home agent does not have. A new layout with the home agent's own figures was not run.
-- The home agent's layout peaks at 17.3 GB in detailed route, and the two flows keep about 26 GB and
-  38 GB of stage databases. On the 24 GB machine of this project no other heavy job can run beside
-  `make pnr`, and a full disk stopped the device's flow once.
+- The home agent's layout peaks at 17.3 GB in detailed route, the device's equivalence check at
+  12.5 GB, and the two flows keep about 26 GB and 38 GB of stage databases. On the 24 GB machine of
+  this project no other heavy job can run beside `make pnr`, and a full disk stopped the device's
+  flow once.
 - No DRC or LVS deck beyond the router's own check has been run on the GDS, because the platform
   has none.
-- `make pnr` fails for both blocks, because neither routed netlist is proved equal to its RTL.
-  Both layouts pass their own check, and each routed netlist is proved equal to its synthesized
-  netlist register by register. The device's synthesized netlist against the RTL left one compare
-  point undecided in four checks (budgets of 300 to 3,000 s, up to 7.9 GB), bit 2 of
-  `g_bank[3].u_bank.s2_ahead_q`, which is loaded from the write park's count of the 128 places that
-  hold the probed line. The home agent's gave no answer within 1,800 s and decided no point. The
-  checks' reports say that the stages of the synthesis were not used, because time or memory ran
-  short while they were read. Whether the open point hides a real difference is not known. The
-  gate-level runs of both synthesized netlists pass. A check with more memory on an idle machine,
-  synthesis for provability (which changes the netlist and needs new layouts) and another form of
-  the count in the RTL are not tried yet.
+- `make pnr` fails for the home agent, because its routed netlist is not proved equal to its RTL.
+  Its layout passes its own check, and the routed netlist is proved equal to its synthesized
+  netlist register by register, but that netlist against the RTL gave no answer within its
+  1,800 s budget, twice (once held to 10 GB and once to 18 GB with a peak of 13.3 GB, on a machine
+  otherwise idle for the second), and related no registers. The device's check of the same kind passed only once it
+  was given 16 GB, and needed 1,157 s. A longer budget, synthesis for provability (which changes
+  the netlist and needs a new layout) and a check of the home agent unit by unit are not tried
+  yet. The gate-level run of the synthesized home agent passes.
 - `make equivalence` without `NETLIST` proves the netlist that keeps the units, not the flat netlist
   sent to layout, and it was last run before the home snoop tag widened, the parks and the line
   order stage.
